@@ -407,8 +407,8 @@ package yl_pkg;
   // Speculative frame towards the scheduler
   typedef struct packed {
     logic     armed;
-    logic     fire;
-    logic     withdraw;
+    logic     reserve;
+    logic     go;
     session_t session;
     seq_t     seq;
     len_t     len;

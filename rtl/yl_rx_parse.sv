@@ -18,6 +18,8 @@ module yl_rx_parse
     input  logic                           rx_valid_i,
     input  rx_word_t                       rx_word_i,
     output rx_hint_t                       rx_hint_o,
+    output logic                           rx_hdr_valid_o,
+    output rx_event_t                      rx_hdr_o,
     output logic                           rx_evt_valid_o,
     output rx_event_t                      rx_evt_o,
     output logic                           pay_valid_o,
@@ -830,6 +832,10 @@ module yl_rx_parse
   `YL_ASSERT(a_claim_decides, claim |-> decide, clk_i, rst_ni)
   `YL_ASSERT_KNOWN(a_evt_valid_known, rx_evt_valid_o, clk_i, rst_ni)
   `YL_ASSERT_KNOWN(a_pay_valid_known, pay_valid_o, clk_i, rst_ni)
+  // Early header copy not built yet
+  assign rx_hdr_valid_o = 1'b0;
+  assign rx_hdr_o       = '0;
+
   `YL_ASSERT_KNOWN(a_drop_known, rx_drop_o, clk_i, rst_ni)
 
 endmodule

@@ -18,6 +18,7 @@ module yl_spec_tx
     output logic                           strat_ready_o,
     output logic                           strat_rsp_valid_o,
     output strat_rsp_t                     strat_rsp_o,
+    output logic                           strat_disarm_o,
     input  tpl_wr_t                        tpl_wr_i,
     output tpl_rsp_t                       tpl_rsp_o,
     input  kill_t                          kill_i,
@@ -199,6 +200,7 @@ module yl_spec_tx
 
   // Staging buffer and armed frame not built yet
   assign spec_busy_o   = '0;
+  assign strat_disarm_o = 1'b0;
   assign spec_sched_o  = '0;
 
   // Late-field mux and cancel not built yet

@@ -17,6 +17,8 @@ module yl_tcp_state
     input  sess_cfg_t                      sess_cfg_i    [NumSessions],
     input  cmd_t                           cmd_i,
     input  rx_hint_t                       rx_hint_i,
+    input  logic                           rx_hdr_valid_i,
+    input  rx_event_t                      rx_hdr_i,
     input  logic                           rx_evt_valid_i,
     input  rx_event_t                      rx_evt_i,
     output rx_verdict_t                    verdict_o,
@@ -523,7 +525,11 @@ module yl_tcp_state
       else ctl_kind_o[s] = CTL_ACK;
     end
 
-    `YL_ASSERT(a_una_within_nxt,
+    // Early header copy not used yet
+  logic unused_hdr;
+  assign unused_hdr = ^{rx_hdr_valid_i, rx_hdr_i};
+
+  `YL_ASSERT(a_una_within_nxt,
                fields_q[s].state != TCP_CLOSED |-> seq_le(fields_q[s].snd_una, snd_nxt_q[s]), clk_i,
                rst_ni)
     `YL_ASSERT(

@@ -32,6 +32,7 @@ module yl_toe
   output strat_op_e              strat_rsp_op_o,
   output logic                   strat_rsp_accepted_o,
   output refuse_e                strat_rsp_reason_o,
+  output logic                   strat_disarm_o,
 
   // Order path
   input  logic                   s_order_tvalid_i,
@@ -99,6 +100,8 @@ module yl_toe
   logic         rx_valid;
   rx_word_t     rx_word;
   rx_hint_t     rx_hint;
+  logic         rx_hdr_valid;
+  rx_event_t    rx_hdr;
   logic         rx_evt_valid;
   rx_event_t    rx_evt;
   logic         pay_valid;
@@ -213,6 +216,8 @@ module yl_toe
     .rx_valid_i    (rx_valid),
     .rx_word_i     (rx_word),
     .rx_hint_o     (rx_hint),
+    .rx_hdr_valid_o(rx_hdr_valid),
+    .rx_hdr_o      (rx_hdr),
     .rx_evt_valid_o(rx_evt_valid),
     .rx_evt_o      (rx_evt),
     .pay_valid_o   (pay_valid),
@@ -231,6 +236,8 @@ module yl_toe
     .sess_cfg_i    (sess_cfg),
     .cmd_i         (cmd),
     .rx_hint_i     (rx_hint),
+    .rx_hdr_valid_i(rx_hdr_valid),
+    .rx_hdr_i      (rx_hdr),
     .rx_evt_valid_i(rx_evt_valid),
     .rx_evt_i      (rx_evt),
     .verdict_o     (verdict),
@@ -332,6 +339,7 @@ module yl_toe
     .strat_ready_o       (strat_ready_o),
     .strat_rsp_valid_o   (strat_rsp_valid_o),
     .strat_rsp_o         (strat_rsp),
+    .strat_disarm_o      (strat_disarm_o),
     .tpl_wr_i            (tpl_wr),
     .tpl_rsp_o           (tpl_rsp),
     .kill_i              (kill),

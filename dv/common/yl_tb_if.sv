@@ -57,6 +57,7 @@ interface yl_strat_if (
   logic [1:0]  rsp_op;
   logic        rsp_accepted;
   logic [3:0]  rsp_reason;
+  logic        disarm;
 endinterface
 
 interface yl_evt_if (

@@ -42,6 +42,7 @@ module tb_toe;
     .strat_rsp_op_o      (strat_if.rsp_op),
     .strat_rsp_accepted_o(strat_if.rsp_accepted),
     .strat_rsp_reason_o  (strat_if.rsp_reason),
+    .strat_disarm_o      (strat_if.disarm),
     .s_order_tvalid_i    (order_if.tvalid),
     .s_order_tready_o    (order_if.tready),
     .s_order_tdata_i     (order_if.tdata),

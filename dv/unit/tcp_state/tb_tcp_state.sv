@@ -86,6 +86,8 @@ module tb_tcp_state;
       .sess_cfg_i    (ifc.sess_cfg),
       .cmd_i         (ifc.cmd),
       .rx_hint_i     (ifc.rx_hint),
+      .rx_hdr_valid_i(1'b0),
+      .rx_hdr_i      ('0),
       .rx_evt_valid_i(ifc.rx_evt_valid),
       .rx_evt_i      (ifc.rx_evt),
       .verdict_o     (ifc.verdict),
