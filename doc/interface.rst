@@ -86,6 +86,10 @@ Ports
      - out
      - 2, 1, 4
      - request type answered, accepted flag and refusal reason
+   * - ``strat_disarm_o``
+     - out
+     - 1
+     - the block disarmed, withdrew or aborted the speculative frame
    * - ``s_order_t*``
      - in/out
      - 
@@ -220,10 +224,17 @@ IPv4 total length, so Ethernet padding is never part of the payload.
 Strategy port
 -------------
 
+The strategy port sends pre-armed order frames. You write an order template
+over the register port (see `Order templates`_), arm it for a session, bind
+its late fields, and commit it. The frame is staged at the arm, so the commit
+only starts it, and a bind may arrive while the frame is already on the wire.
+
 ``strat_ready_o`` is high in every cycle out of reset, so every request is
 taken in the cycle it is presented. Each request gets exactly one response,
 ``STRAT_RSP_LATENCY`` (3) cycles after the request cycle, in request order.
-A refused request changes nothing.
+Requests are decided in order, and each one sees the state left by every
+earlier request, so a BIND or COMMIT may follow its ARM in the next cycle. A
+refused request changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -235,18 +246,31 @@ A refused request changes nothing.
      - every arm check passes (below)
      - the frame is staged and the port reserved
    * - BIND (field, value)
-     - a frame is armed or on the wire, the field is declared in its template
-       and the field's word has not yet left the builder
+     - a frame is armed or on the wire, the field is used in its template and
+       the request is at least two cycles before the field's first byte would
+       be on the transmit lane
      - the field's bytes are the low ``width`` bytes of ``value``, most
        significant first on the wire
    * - COMMIT
      - a frame is armed and not yet committed, and its session is ESTABLISHED
        in the commit cycle
-     - the frame is sent next
+     - the frame is the next frame to start
    * - CANCEL
      - a frame is armed, or on the wire in a cycle before its last payload word
        is on the transmit lane
      - the frame is disarmed, withdrawn, or ended with /E/
+
+A BIND, COMMIT or CANCEL with no frame armed or on the wire is refused with
+``REFUSE_NOT_ARMED``. A BIND of an unused field is refused with
+``REFUSE_BAD_FIELD``, and a BIND too late for its field with
+``REFUSE_TOO_LATE``. A COMMIT of a frame already committed is refused with
+``REFUSE_NOT_ARMED``, and a COMMIT in a cycle in which the session is not
+ESTABLISHED with ``REFUSE_NOT_ESTAB``. A CANCEL in the cycle of the last
+payload word or later is refused with ``REFUSE_TOO_LATE``. A BIND may repeat a
+field, and the last accepted value before the field's word leaves is sent.
+
+Arm checks
+~~~~~~~~~~
 
 An ARM is refused with the first reason that applies, in this order:
 ``REFUSE_SPEC_BUSY`` (another speculative frame is armed or on the wire),
@@ -258,23 +282,94 @@ longer than the effective MSS), ``REFUSE_WINDOW`` (``snd_una + snd_wnd -
 snd_nxt`` is below the template length), ``REFUSE_ROOM`` (bank or record ring
 full). A refused ARM also raises an ARM_REFUSED event with the reason.
 
-An accepted ARM blocks every new grant of another frame from its check cycle
-on. A frame already granted or on the wire finishes, and the port counts as
-reserved once it and its gap have ended. The reservation is released by the
-COMMIT's frame, a CANCEL, or the reservation limit in ticks (``RESV_LIMIT``),
-which leaves the frame armed.
+The checks read the session's state in one cycle, the check cycle, which is
+the cycle after the ARM's request cycle. An ACK, an order packet or a window
+update that reaches the session's state in the check cycle or earlier is
+seen by the ARM, and a later one is not.
 
-Every late field declared in the template must be bound before its word leaves
-the builder. A frame whose declared field is still unbound at that point is
-ended with /E/ as a cancel would end it, and an ARM_REFUSED event with reason
-``REFUSE_TOO_LATE`` reports it. A default value must therefore be bound
-explicitly.
+Reservation and start
+~~~~~~~~~~~~~~~~~~~~~
 
-With the port reserved and idle, a COMMIT in cycle ``t`` puts /S/ on
-``xgmii_txd_o`` in cycle ``t + 2``. A BIND in cycle ``t`` puts its bytes on
-the transmit lane in cycle ``t + 2`` at the earliest, or with their word if
-that is later. A COMMIT on a busy port makes the armed frame the next frame to
-start.
+An ARM accepted in request cycle ``r`` stops every other frame from starting
+after cycle ``r + 3``: no /S/ of another frame appears on the transmit lane
+from cycle ``r + 4`` on while the reservation lasts. A frame that started
+earlier finishes. The port is reserved from then until the committed frame
+starts, a CANCEL, a disarm, or the reservation limit. The limit lapses at the
+``RESV_LIMIT``-th rising ``tick_i`` after the ARM's response and leaves the
+frame armed, so other frames go out again and a later COMMIT waits for the
+frame on the wire.
+
+The frame can start from cycle ``r + 3``. A COMMIT in cycle ``t`` then puts
+/S/ of the armed frame on ``xgmii_txd_o`` in cycle ``max(t, r + 3) + 2`` when
+the port is reserved and idle, that is when the /T/ or /E/ word of the last
+frame on the lane was in cycle ``max(t, r + 3) - 1`` or earlier. A COMMIT on
+a busy port makes the armed frame the next frame to start, with /S/ at most
+the longest configured frame plus 3 cycles after the COMMIT. The length of a
+frame is the number of words it occupies on the lane, from its /S/ word
+through its /T/ word.
+
+Late fields and the fixup word
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The frame's TCP checksum is sent before its payload, so it is computed at the
+arm from the template's stored payload sum. The last two payload bytes of
+every template are a fixup word. As fields are bound, the fixup word is
+rewritten so that the ones' complement sum of the payload stays equal to the
+template's: fixup = template fixup + sum of the placeholder bytes - sum of the
+bound bytes, in ones' complement arithmetic, where a byte at an even payload
+offset is the high byte of its 16-bit word and a byte at an odd offset the low
+byte. Either representation of zero in the fixup gives a frame that verifies,
+and the TCP checksum field is 0x0000, never 0xFFFF, when the checksum
+computes to zero.
+
+A BIND in cycle ``t`` puts its bytes on the transmit lane in cycle ``t + 2``
+when their word is on the lane in that cycle or earlier would be, and
+otherwise with their word. The fixup word follows the same rule, so a field
+and the fixup in one word both reach the lane two cycles after the BIND.
+
+Every used field must be bound before its first byte is two cycles from the
+lane. A frame whose used field is still unbound at that point is ended with
+/E/ as a cancel would end it, no later than the word before the field, so
+no placeholder byte is sent. An ARM_REFUSED event with reason
+``REFUSE_TOO_LATE`` and a pulse on ``strat_disarm_o`` report it. A default
+value must therefore be bound explicitly.
+
+Cancel
+~~~~~~
+
+A CANCEL of an armed frame that is not committed disarms it and releases the
+reservation. A CANCEL after the COMMIT in a cycle in which /S/ of the frame
+is not yet on the lane withdraws the frame, and none of its words is sent.
+A CANCEL in a later cycle, before the cycle in which the last payload word is
+on the lane, aborts the frame: in the next cycle the lane carries, instead of
+the frame's word, the complement of the FCS of the bytes sent so far in lanes
+0 to 3, /E/ in lane 4 and idle in lanes 5 to 7. A CANCEL in the cycle of the
+last payload word or later is refused and the frame completes.
+
+Commit point
+~~~~~~~~~~~~
+
+The commit point of a speculative frame is the cycle in which its last
+payload word is on the transmit lane. There the session's commit tail and
+``snd_nxt`` advance by the template length, and the payload as sent, with
+its bound fields and fixup word, becomes part of the session's send stream.
+A later retransmission sends exactly these bytes. A withdrawn or aborted
+frame changes no sequence variable. An ACK that covers bytes of a frame
+still before its commit point is beyond ``snd_nxt`` and is refused.
+
+Disarm
+~~~~~~
+
+Every exit of the armed session from ESTABLISHED (an accepted RST, an ABORT,
+the retry limit) disarms an armed frame, withdraws a committed frame whose /S/
+is not yet on the lane, and aborts a frame on the lane if a CANCEL in that
+cycle would still be honored. Otherwise the frame completes and nothing of it
+is kept. A CLOSE of the armed session disarms an armed frame and lets a frame
+on the wire complete before the FIN. A disarm, withdrawal or abort made by
+the block raises ``strat_disarm_o`` for one cycle and an ARM_REFUSED event
+with reason ``REFUSE_NOT_ESTAB`` (exit from ESTABLISHED), ``REFUSE_CLOSE_PEND``
+(CLOSE) or ``REFUSE_TOO_LATE`` (unbound field). A later BIND, COMMIT or CANCEL
+is refused with ``REFUSE_NOT_ARMED``.
 
 Order path
 ----------
@@ -329,6 +424,25 @@ read of an unmapped address returns zero with SLVERR. When a read and a write
 of the same register are in progress together, the order is free, so the read
 may return the value from before or after the write.
 
+Order templates
+---------------
+
+Each of the 16 order templates has a descriptor and a payload of up to 256
+bytes (addresses in :doc:`registers`). A payload write carries four payload
+bytes, the byte at the lowest offset in ``WDATA[7:0]``. The payload bytes are
+sent in offset order. The last two bytes of the payload (offsets ``LEN - 2``
+and ``LEN - 1``) are the fixup word, and the template's stored payload sum is
+the ones' complement sum of its ``LEN`` bytes as written, with a zero byte
+appended when ``LEN`` is odd.
+
+Setting ``VALID`` makes the template armable. The write that sets it ends
+with SLVERR, and the template stays invalid, when ``LEN`` is below 3, when a
+used field has a width of 0 or above 8, reaches past offset ``LEN - 3`` into
+the fixup word, or overlaps another used field. You can rewrite the payload
+and descriptor of a template that is valid while it is not armed or on the
+wire, and its stored sums follow every write. A write to a template that is
+armed or on the wire ends with SLVERR and changes nothing.
+
 Requests that meet
 ------------------
 
@@ -339,6 +453,16 @@ Requests that meet
      - Outcome
    * - ARM and the first beat of an order packet of the same session
      - the packet is taken and the ARM is refused with REFUSE_INGRESS_OPEN
+   * - ARM and an order packet of the same session whose first beat is later
+     - the packet is dropped whole as ODROP_SPEC
+   * - BIND and the cycle its field's first byte is two cycles from the lane
+     - the BIND is refused with REFUSE_TOO_LATE and the frame ends with /E/
+       unless an earlier BIND set the field
+   * - COMMIT and a window update or ACK of the armed session
+     - the COMMIT is accepted, the window was checked at the ARM
+   * - template write and an ARM of that template
+     - the order is free, and the write ends with SLVERR if the ARM is
+       accepted first
    * - COMMIT and an accepted RST, ABORT or retry limit of the armed session
      - the COMMIT is refused and the frame is disarmed
    * - CANCEL in the cycle the frame's last payload word is on the lane
