@@ -128,6 +128,67 @@ yl_rtx apply it in the next cycle. The scheduler keeps the session's
 ``in_flight`` bit set until the note is visible in its request register, so a
 session is never granted on stale state.
 
+Speculative frame
+-----------------
+
+yl_spec_tx decides every strategy request in order. For an ARM in request
+cycle ``r`` the arm checks read ``status``, ``ing_open``, ``ing_claim``,
+``rtx_busy``, ``unsent_valid``, ``bank_free`` and ``rec_free`` in the check
+cycle ``r + 1``. An accepted ARM sets ``spec_busy[s]`` and
+``spec_sched.reserve`` from ``r + 2``, both registered. yl_host drops an order
+packet whose first beat is decided in a cycle in which ``spec_busy`` of its
+session is high or was high in the cycle before, and ``ing_claim`` is valid in
+the cycle a first beat is decided, so an ARM and a packet never both win one
+session.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``spec_sched``
+     - Meaning
+   * - ``armed``
+     - a frame is staged and has not started, from ``r + 2``
+   * - ``reserve``
+     - the scheduler sets its grant register for no other frame while it is
+       high, so the last other ``tx_start`` can be in ``r + 2``. It falls at
+       the speculative ``tx_start``, a cancel, a disarm, or the lapse of the
+       reservation limit
+   * - ``go``
+     - the frame may start. High from the COMMIT's request cycle (combinational
+       from the strategy request when the frame is staged, from ``r + 3``)
+       until the speculative ``tx_start``, and low in a cycle with a cancel or
+       disarm
+   * - ``session``, ``seq``, ``len``, ``sum``
+     - the armed frame's session, sequence (the commit tail at the check),
+       payload length and payload sum, stable from ``r + 2`` to the commit
+       point
+
+With ``go`` and ``start_ok_next`` high in cycle ``t``, the scheduler sets its
+grant register, so ``tx_start`` and ``tx_start_spec`` are high in ``t + 1``.
+``go`` has priority over a prepared ordinary frame, which stays prepared.
+yl_spec_tx presents word 0 in the cycle of ``tx_start_spec`` and one word a
+cycle after it. ``frame_ack`` then holds the ACK staged at the arm.
+
+``mac_abort`` is combinational from the strategy request, so a CANCEL acts in
+its own cycle. In the cycle of ``tx_start_spec`` it withdraws the start: the
+MAC places no /S/, and raises ``tx_end`` with ``aborted`` set in the next
+cycle. From the cycle M2 holds the preamble it aborts the frame as described
+in :doc:`mac`. ``late_merge`` carries the fixup bytes (and any late byte) for
+the word in M1.
+
+At the commit point (``tx_end`` valid and not aborted for the speculative
+frame) the scheduler raises ``tx_note`` with class ``CLS_SPEC`` and the ACK
+the frame carried, and yl_spec_tx raises ``spec_commit`` in the same cycle
+with the sequence, length and payload sum, unless the session was killed
+after the frame could no longer be aborted. A ``CLS_SPEC`` note without a
+``spec_commit`` in its cycle changes nothing in any unit. Capture beats on
+``cap_wr`` carry the payload as sent, after the late merge, from the first
+payload word on, at bank offset ``seq mod 4096`` for the first payload byte.
+
+``kill`` (an exit to CLOSED) and a CLOSE command of the armed session disarm
+the frame in yl_spec_tx, which then raises ``strat_disarm_o`` and an
+ARM_REFUSED event.
+
 Order ingress and commits
 -------------------------
 
