@@ -56,9 +56,9 @@ def read_known():
     return known
 
 
-def build(folder, coverage, jobs):
+def build(folder, coverage, jobs, build_root):
     name = str(folder.relative_to(ROOT / "dv")).replace("/", "_")
-    mdir = BUILD / (name + ("_cov" if coverage else ""))
+    mdir = build_root / (name + ("_cov" if coverage else ""))
     mdir.mkdir(parents=True, exist_ok=True)
     top = (folder / "top").read_text().strip()
     cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top,
@@ -119,6 +119,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--test", help="run only tests whose name contains this")
+    parser.add_argument("--build-dir", type=pathlib.Path, default=BUILD,
+                        help="folder for the Verilator builds and test outputs")
     options = parser.parse_args()
 
     benches = find_benches(options.benches)
@@ -129,7 +131,8 @@ def main():
 
     build_jobs = options.jobs
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        mdirs = dict(zip(benches, pool.map(lambda f: build(f, options.coverage, build_jobs),
+        mdirs = dict(zip(benches, pool.map(lambda f: build(f, options.coverage, build_jobs,
+                                                             options.build_dir.resolve()),
                                            benches)))
 
     known = read_known()

@@ -39,7 +39,13 @@ package tb_toe_test_pkg;
         "sequence_wrap":               sequence_wrap();
         "reset_mid_traffic":           reset_mid_traffic();
         "register_access_rules":       register_access_rules();
-        default: env.error({"unknown test ", name});
+        default: begin
+          bit found_spec;
+          bit found_review;
+          run_spec_test(name, found_spec);
+          if (!found_spec) run_review_test(name, found_review);
+          if (!found_spec && !found_review) env.error({"unknown test ", name});
+        end
       endcase
       env.finish(name);
     endtask
@@ -826,5 +832,11 @@ package tb_toe_test_pkg;
       if (env.strat.vif.ready || env.strat.vif.rsp_valid) bad = {bad, " strategy port"};
       if (bad != "") env.error($sformatf("reset cycle %0d: active%s", cycle, bad));
     endtask
+
+    // Speculative path tests
+    `include "tb_toe_spec_tests.svh"
+
+    // Review case tests
+    `include "tb_toe_review_tests.svh"
   endclass
 endpackage
