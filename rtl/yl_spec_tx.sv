@@ -9,6 +9,7 @@ module yl_spec_tx
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    input  logic                           tick_i,
     input  global_cfg_t                    cfg_i,
     input  sess_cfg_t                      sess_cfg_i          [NumSessions],
     input  cmd_t                           cmd_i,
@@ -213,7 +214,7 @@ module yl_spec_tx
 
   // Inputs of the speculative path
   logic unused_spec;
-  assign unused_spec = ^{cfg_i.rto_init, cfg_i.rto_max, cfg_i.retry_limit, cfg_i.time_wait,
+  assign unused_spec = ^{tick_i, cfg_i.rto_init, cfg_i.rto_max, cfg_i.retry_limit, cfg_i.time_wait,
                          cfg_i.resv_limit, strat_req_i.template_id, strat_req_i.field,
                          strat_req_i.value, tpl_wr_i.addr, tpl_wr_i.data, kill_i, unsent_valid_i, tx_start_spec_i, tx_end_i,
                          spec_on_wire_i};

@@ -330,6 +330,7 @@ module yl_toe
   ) u_spec_tx (
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
+    .tick_i              (tick_i),
     .cfg_i               (cfg),
     .sess_cfg_i          (sess_cfg),
     .cmd_i               (cmd),

@@ -80,6 +80,7 @@ module tb_tx;
   ) u_spec_tx (
       .clk_i               (clk),
       .rst_ni              (vif.rst_n),
+      .tick_i              (1'b0),
       .cfg_i               (vif.cfg),
       .sess_cfg_i          (vif.sess_cfg),
       .cmd_i               (vif.cmd),
