@@ -463,4 +463,132 @@ module yl_toe
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
 
+`ifndef SYNTHESIS
+  // Frame in the builder's prep slot
+  tx_class_e prep_cls_q;
+  ctl_kind_e prep_kind_q;
+  session_t  prep_session_q;
+
+  always_ff @(posedge clk_i) begin
+    if (prep_valid && prep_ready) begin
+      prep_cls_q     <= prep_desc.cls;
+      prep_kind_q    <= prep_desc.kind;
+      prep_session_q <= prep_desc.session;
+    end
+  end
+
+  // Sessions whose RST frame has started since their last OPEN
+  logic [NumSessions-1:0] rst_started_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_started_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSessions; s++) begin
+        if (cmd.valid && cmd.op == CMD_OPEN && cmd.session == session_t'(s)) begin
+          rst_started_q[s] <= 1'b0;
+        end else if (tx_start && !tx_start_spec && prep_cls_q == CLS_CTRL && prep_kind_q == CTL_RST &&
+                     prep_session_q == session_t'(s)) begin
+          rst_started_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Frame framing on the transmit lane
+  logic lane_open_q;
+  logic lane_open_d;
+  logic lane_bad;
+
+  always_comb begin
+    lane_open_d = lane_open_q;
+    lane_bad    = 1'b0;
+    for (int lane = 0; lane < 8; lane++) begin
+      if (xgmii_txc_o[lane]) begin
+        unique case (xgmii_txd_o[8*lane+:8])
+          XGMII_START: begin
+            if (lane_open_d || lane != 0) lane_bad = 1'b1;
+            lane_open_d = 1'b1;
+          end
+          XGMII_TERM, XGMII_ERROR: lane_open_d = 1'b0;
+          default: if (lane_open_d) lane_bad = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_open_q <= 1'b0;
+    end else begin
+      lane_open_q <= lane_open_d;
+    end
+  end
+
+  // Invariant 3: a frame ends with /T/ or /E/ and nothing else interrupts it
+  `YL_ASSERT_NEVER(a_inv3_frame_ends, lane_bad, clk_i, rst_n)
+
+  // Invariant 5: one speculative frame on the port
+  `YL_ASSERT(a_inv5_one_spec, $onehot0(spec_busy), clk_i, rst_n)
+  `YL_ASSERT_NEVER(a_inv5_no_second_start, tx_start_spec && spec_on_wire, clk_i, rst_n)
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_invariants
+    tcp_state_e state;
+    seq_t       una;
+    seq_t       nxt;
+    seq_t       tail;
+    seq_t       tail_q;
+    logic       commit_hit;
+    logic       commit_hit_q;
+    logic       open_hit;
+    logic [1:0] open_hit_q;
+    logic       note_data;
+    logic       note_spec;
+
+    assign state      = status[s].state;
+    assign una        = status[s].snd_una;
+    assign nxt        = status[s].snd_nxt;
+    assign tail       = status[s].commit_tail;
+    assign commit_hit = (ord_commit.valid && ord_commit.session == session_t'(s)) ||
+                        (spec_commit.valid && spec_commit.session == session_t'(s));
+    assign open_hit   = cmd.valid && cmd.op == CMD_OPEN && cmd.session == session_t'(s);
+    assign note_data  = tx_note.valid && !tx_note.aborted && tx_note.session == session_t'(s) &&
+                        tx_note.cls inside {CLS_DATA, CLS_RTX};
+    assign note_spec  = tx_note.valid && !tx_note.aborted && tx_note.session == session_t'(s) &&
+                        tx_note.cls == CLS_SPEC;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_q       <= '0;
+        commit_hit_q <= 1'b0;
+        open_hit_q   <= '0;
+      end else begin
+        tail_q       <= tail;
+        commit_hit_q <= commit_hit;
+        open_hit_q   <= {open_hit_q[0], open_hit};
+      end
+    end
+
+    // Invariant 1: the commit tail moves only on a commit or an OPEN
+    `YL_ASSERT(a_inv1_tail_on_commit, tail != tail_q |-> commit_hit_q || open_hit_q != '0, clk_i,
+               rst_n)
+    `YL_ASSERT(a_inv1_data_within_tail,
+               note_data |-> seq_le(seq_t'(tx_note.seq + seq_t'(tx_note.len)), tail), clk_i, rst_n)
+    `YL_ASSERT(a_inv1_spec_with_commit,
+               note_spec |-> spec_commit.valid && spec_commit.seq == tx_note.seq ||
+                   state == TCP_CLOSED,
+               clk_i, rst_n)
+
+    // Invariant 4: snd_una never passes snd_nxt
+    `YL_ASSERT(a_inv4_una_within_nxt, state != TCP_CLOSED |-> seq_le(una, nxt), clk_i, rst_n)
+
+    // After its RST starts, a session sends nothing until it is opened again
+    `YL_ASSERT_NEVER(a_silent_after_rst,
+                     rst_started_q[s] && tx_start &&
+                         (tx_start_spec ? spec_sched.session == session_t'(s) :
+                                          prep_session_q == session_t'(s)),
+                     clk_i, rst_n)
+  end
+`endif
+
 endmodule
