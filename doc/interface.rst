@@ -384,7 +384,10 @@ effective MSS or breaks the ``tkeep`` rule, it is drained at full rate and
 dropped whole, counted by reason and reported by an ORDER_DROPPED event whose
 reason bit is the ``order_drop_e`` value. ``s_order_tready_o`` never depends
 on the condition of one session, so one session cannot block the others. A
-taken packet becomes one TCP segment, committed at its last beat.
+taken packet becomes one TCP segment, committed at its last beat. Packets
+that are taken are also accepted at one beat a cycle, whatever the order of
+their sessions, while their sessions have room, so ``s_order_tready_o`` is
+high in every cycle of a stream of admissible packets.
 
 Received payload
 ----------------
@@ -394,11 +397,11 @@ realigned to lane 0, in arrival order, with ``tdest`` the session. ``tkeep``
 is all ones on every beat but the last. ``tuser`` is meaningful on the last
 beat only. It is high when the segment was accepted in order with every check
 good, and low when the segment must be discarded (bad FCS, bad checksum,
-out of order, partly old, not acceptable in the session's state, or egress
-FIFO overflow). A segment delivered with ``tuser`` high has been acknowledged
-or will be by the next ACK sent. The FIFO holds at least one 1460-byte
-segment, and a consumer that stalls longer than the peer's sending rate
-allows causes overflow, which is never acknowledged.
+out of order, partly old, or not acceptable in the session's state). A segment
+delivered with ``tuser`` high has been acknowledged or will be by the next ACK
+sent. The FIFO holds 2048 bytes of payload, and a segment that does not fit
+when its header arrives is left out whole, is never acknowledged and is sent
+again by the peer.
 
 Event queue
 -----------
