@@ -276,16 +276,22 @@ An ARM is refused with the first reason that applies, in this order:
 ``REFUSE_SPEC_BUSY`` (another speculative frame is armed or on the wire),
 ``REFUSE_NOT_ESTAB``, ``REFUSE_CLOSE_PEND``, ``REFUSE_INGRESS_OPEN`` (an order
 packet of the session has started and not ended, including one whose first
-beat is taken in the arm's check cycle), ``REFUSE_UNSENT`` (committed bytes not
-yet sent), ``REFUSE_RETRANSMIT``, ``REFUSE_TEMPLATE`` (template invalid or
+beat is taken in the ARM's request cycle), ``REFUSE_UNSENT`` (committed bytes
+not yet sent), ``REFUSE_RETRANSMIT``, ``REFUSE_TEMPLATE`` (template invalid or
 longer than the effective MSS), ``REFUSE_WINDOW`` (``snd_una + snd_wnd -
-snd_nxt`` is below the template length), ``REFUSE_ROOM`` (bank or record ring
-full). A refused ARM also raises an ARM_REFUSED event with the reason.
+snd_nxt`` is below the template length), ``REFUSE_ROOM`` (the session's free
+buffer space, as in its ROOM register, is below the template length, or its
+record ring is full). A retransmission is in progress from the RTO expiry or
+third duplicate ACK that starts it until its last segment has been sent. A
+packet whose last beat is taken in the check cycle may give
+``REFUSE_INGRESS_OPEN`` or ``REFUSE_UNSENT``. A refused ARM also raises an
+ARM_REFUSED event with the reason.
 
 The checks read the session's state in one cycle, the check cycle, which is
-the cycle after the ARM's request cycle. An ACK, an order packet or a window
-update that reaches the session's state in the check cycle or earlier is
-seen by the ARM, and a later one is not.
+the cycle after the ARM's request cycle. An ACK or window update whose last
+FCS byte is on ``xgmii_rxd_i`` in cycle ``c`` is seen by an ARM whose check
+cycle is ``c + 5`` or later, and never by one whose check cycle is ``c + 3``
+or earlier.
 
 Reservation and start
 ~~~~~~~~~~~~~~~~~~~~~
@@ -302,9 +308,10 @@ frame on the wire.
 The frame can start from cycle ``r + 3``. A COMMIT in cycle ``t`` then puts
 /S/ of the armed frame on ``xgmii_txd_o`` in cycle ``max(t, r + 3) + 2`` when
 the port is reserved and idle, that is when the /T/ or /E/ word of the last
-frame on the lane was in cycle ``max(t, r + 3) - 1`` or earlier. A COMMIT on
-a busy port makes the armed frame the next frame to start, with /S/ at most
-the longest configured frame plus 3 cycles after the COMMIT. The length of a
+frame on the lane was in cycle ``max(t, r + 3) - 1`` or earlier and no other
+frame has started since. A COMMIT on a busy port makes the armed frame the
+next frame to start, with /S/ at most the longest configured frame plus 3
+cycles after cycle ``max(t, r + 3)``. The length of a
 frame is the number of words it occupies on the lane, from its /S/ word
 through its /T/ word.
 
@@ -454,13 +461,19 @@ Requests that meet
 
    * - Requests in one cycle
      - Outcome
-   * - ARM and the first beat of an order packet of the same session
+   * - ARM in cycle ``r`` and the first beat of an order packet of the same
+       session taken in cycle ``r``
      - the packet is taken and the ARM is refused with REFUSE_INGRESS_OPEN
-   * - ARM and an order packet of the same session whose first beat is later
+   * - ARM in cycle ``r`` and an order packet of the same session whose first
+       beat is taken in ``r + 1`` or later
      - the packet is dropped whole as ODROP_SPEC
-   * - BIND and the cycle its field's first byte is two cycles from the lane
-     - the BIND is refused with REFUSE_TOO_LATE and the frame ends with /E/
+   * - BIND one cycle before its field's first byte would be on the lane
+     - the BIND is refused with REFUSE_TOO_LATE, and the frame ends with /E/
        unless an earlier BIND set the field
+   * - COMMIT and an ABORT or CLOSE written over the register port
+     - the order is free until ``strat_disarm_o``, so a COMMIT after the
+       write response may still be accepted. The frame is then withdrawn,
+       aborted, or completes, as "Disarm" says
    * - COMMIT and a window update or ACK of the armed session
      - the COMMIT is accepted, the window was checked at the ARM
    * - template write and an ARM of that template

@@ -162,7 +162,8 @@ from zero after reset and wrap at 2^32.
 
 An order packet is decided at its first beat. It is dropped whole, counted
 once and reported by one ORDER_DROPPED event whose reason has the bit of the
-counter set. A packet that is taken and then passes the effective MSS, or
+counter set. When several reasons apply, the lowest reason number below is
+the one counted. A packet that is taken and then passes the effective MSS, or
 breaks the ``tkeep`` rule after its first beat, is cut short in the buffer and
 never committed. It is counted and reported a few cycles after the beat that
 broke the rule, while the rest of the packet is drained.
