@@ -370,8 +370,8 @@ Disarm
 Every exit of the armed session from ESTABLISHED (an accepted RST, an ABORT,
 the retry limit) disarms an armed frame, withdraws a committed frame whose /S/
 is not yet on the lane, and aborts a frame on the lane if a CANCEL in that
-cycle would still be honored. Otherwise the frame completes and nothing of it
-is kept. A CLOSE of the armed session disarms an armed frame and lets a frame
+cycle would still be honored. Otherwise the frame completes, nothing of it
+is kept, and no disarm is reported. A CLOSE of the armed session disarms an armed frame and lets a frame
 on the wire complete before the FIN. A disarm, withdrawal or abort made by
 the block raises ``strat_disarm_o`` for one cycle and an ARM_REFUSED event
 with reason ``REFUSE_NOT_ESTAB`` (exit from ESTABLISHED), ``REFUSE_CLOSE_PEND``
@@ -450,8 +450,11 @@ with SLVERR, and the template stays invalid, when ``LEN`` is below 3, when a
 used field has a width of 0 or above 8, reaches past offset ``LEN - 3`` into
 the fixup word, or overlaps another used field. You can rewrite the payload
 and descriptor of a template that is valid while it is not armed or on the
-wire, and its stored sums follow every write. A write to a template that is
-armed or on the wire ends with SLVERR and changes nothing.
+wire, and its stored sums follow every write. A write of ``LEN`` or a field
+of a valid template that would break the rules above ends with SLVERR and
+changes nothing. A write to a template that is armed or on the wire ends with
+SLVERR and changes nothing. Each template write takes about 24 cycles before
+its response, because the stored sums are recomputed from the whole template.
 
 Requests that meet
 ------------------
@@ -470,6 +473,8 @@ Requests that meet
    * - BIND one cycle before its field's first byte would be on the lane
      - the BIND is refused with REFUSE_TOO_LATE, and the frame ends with /E/
        unless an earlier BIND set the field
+   * - COMMIT in the cycle of a CLOSE command of the armed session
+     - the COMMIT is refused with REFUSE_NOT_ARMED and the frame is disarmed
    * - COMMIT and an ABORT or CLOSE written over the register port
      - the order is free until ``strat_disarm_o``, so a COMMIT after the
        write response may still be accepted. The frame is then withdrawn,

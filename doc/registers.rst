@@ -129,7 +129,8 @@ every session is CLOSED, because open sessions may have taken copies.
      - [15:0]
      - RW
      - 1
-     - Longest port reservation by an armed frame, in ticks
+     - Longest port reservation by an armed frame, in ticks. With 0 the
+       reservation ends at the ARM's response
 
 Bits not listed read as zero and are ignored on writes.
 
