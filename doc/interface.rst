@@ -364,6 +364,15 @@ A later retransmission sends exactly these bytes. A withdrawn or aborted
 frame changes no sequence variable. An ACK that covers bytes of a frame
 still before its commit point is beyond ``snd_nxt`` and is refused.
 
+The frame counts as armed or on the wire until its commit point or its abort
+word. An ARM whose check cycle is at or before that cycle is refused with
+``REFUSE_SPEC_BUSY``, and a later one is checked as usual. A BIND in the
+commit point's cycle is refused with ``REFUSE_TOO_LATE`` and a later one with
+``REFUSE_NOT_ARMED``. A CANCEL from the commit point up to the frame's /T/
+word is refused with ``REFUSE_TOO_LATE`` and a later one with
+``REFUSE_NOT_ARMED``. Once a frame is disarmed, withdrawn or aborted, every
+BIND, COMMIT and CANCEL is refused with ``REFUSE_NOT_ARMED``.
+
 Disarm
 ~~~~~~
 
