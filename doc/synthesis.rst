@@ -147,3 +147,49 @@ Hold fails only where an input port drives a flop directly (for example
 ``s_axil_rready_i`` into ``u_host.u_regs``). With a minimum input delay of 0
 these paths have no delay ahead of the flop, and the hold repair of the layout
 flow adds it.
+
+Unit placement
+--------------
+
+You can place one unit alone with the stock flow and time it after global
+placement::
+
+   make unit_place UNIT=yl_rx_parse
+
+The target runs the flow with ``syn/unit/<unit>.mk`` up to global placement
+(``3_3_place_gp``) in ``/tmp/yl_unit/<unit>`` (set ``UNIT_WORK`` to move it),
+on three cores. It then loads the placed design, estimates the wires from the
+placement and reports the worst setup paths at the slow corner
+(``syn/unit/place_timing.tcl``), also written to ``place_timing.log`` in the
+work folder. A unit config names the unit's sources and floorplan and
+includes ``syn/unit/common.mk``, which holds the front end, mapping and corner
+settings of ``syn/config.mk``. ``syn/unit/unit.sdc`` applies
+``syn/constraint.sdc`` to the unit's own ports, so the unit gets the same
+clock, the same port budget of 470.6 ps on every input and output, and the
+same reset exception. To add a unit, you write its config next to the
+existing one.
+
+The unit alone has every session's 4-tuple as a port, about 7,300 pins in
+all, and the pins set the die size. ``yl_rx_parse`` is therefore placed on a
+120 µm square die with its pins one track apart, at about 32 % utilization.
+At the top level those tuples come from registers of ``yl_host``, so the unit
+figure includes a full port budget that the top does not spend.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cell area
+     - Worst setup slack (WC)
+     - Worst path
+   * - ``yl_rx_parse``
+     - 3,934 µm²
+     - +265.3 ps
+     - ``match_en_i`` through the lookup (any session matched) and the early
+       header decision into the header flags of the event queue
+
+The run has no hold repair, clock tree or routing, and it takes about half
+an hour, most of it in timing-driven global placement. In the same run the
+lookup cycle, which combines the six registered tuple vectors and picks the
+session, has +620 ps of slack to ``rx_hint_o`` and +998 ps to the registered
+session, and the event register has +345 ps.

@@ -59,6 +59,7 @@ module yl_host
     input  sess_status_t                   status_i   [NumSessions],
     input  logic         [NumSessions-1:0] spec_busy_i,
     input  logic         [NumSessions-1:0] in_flight_i,
+    input  logic         [NumSessions-1:0] ctl_req_i,
     input  kill_t                          kill_i,
 
     // Ingress into the banks
@@ -74,7 +75,9 @@ module yl_host
     // Egress from the parser
     input  logic        pay_valid_i,
     input  rx_pay_t     pay_i,
-    output logic        egr_overflow_o,
+    output len_t        egr_room_o,
+    input  logic        egr_resv_valid_i,
+    input  len_t        egr_resv_len_i,
     input  rx_verdict_t verdict_i,
 
     // Templates
@@ -124,6 +127,7 @@ module yl_host
       .status_i        (status_i),
       .spec_busy_i     (spec_busy_i),
       .in_flight_i     (in_flight_i),
+      .ctl_req_i       (ctl_req_i),
       .bank_free_i     (bank_free_i),
       .rec_free_i      (rec_free_i),
       .ing_open_i      (ing_open_o),
@@ -164,20 +168,22 @@ module yl_host
   );
 
   yl_host_egress u_egress (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .pay_valid_i   (pay_valid_i),
-      .pay_i         (pay_i),
-      .egr_overflow_o(egr_overflow_o),
-      .verdict_i     (verdict_i),
-      .m_rx_tvalid_o (m_rx_tvalid_o),
-      .m_rx_tready_i (m_rx_tready_i),
-      .m_rx_tdata_o  (m_rx_tdata_o),
-      .m_rx_tkeep_o  (m_rx_tkeep_o),
-      .m_rx_tlast_o  (m_rx_tlast_o),
-      .m_rx_tdest_o  (m_rx_tdest_o),
-      .m_rx_tuser_o  (m_rx_tuser_o),
-      .busy_o        (egr_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .pay_valid_i     (pay_valid_i),
+      .pay_i           (pay_i),
+      .egr_room_o      (egr_room_o),
+      .egr_resv_valid_i(egr_resv_valid_i),
+      .egr_resv_len_i  (egr_resv_len_i),
+      .verdict_i       (verdict_i),
+      .m_rx_tvalid_o   (m_rx_tvalid_o),
+      .m_rx_tready_i   (m_rx_tready_i),
+      .m_rx_tdata_o    (m_rx_tdata_o),
+      .m_rx_tkeep_o    (m_rx_tkeep_o),
+      .m_rx_tlast_o    (m_rx_tlast_o),
+      .m_rx_tdest_o    (m_rx_tdest_o),
+      .m_rx_tuser_o    (m_rx_tuser_o),
+      .busy_o          (egr_busy)
   );
 
   // Event sources, any of them may fire in the same cycle

@@ -8,10 +8,12 @@ module yl_host_egress
     input logic clk_i,
     input logic rst_ni,
 
-    // Payload and verdicts from the receive path
+    // Payload, reservations and verdicts from the receive path
     input  logic        pay_valid_i,
     input  rx_pay_t     pay_i,
-    output logic        egr_overflow_o,
+    output len_t        egr_room_o,
+    input  logic        egr_resv_valid_i,
+    input  len_t        egr_resv_len_i,
     input  rx_verdict_t verdict_i,
 
     // Received payload
@@ -31,8 +33,6 @@ module yl_host_egress
   localparam int unsigned HalfDepth = Depth / 2;
   localparam int unsigned RecDepth = 32;
   localparam int unsigned RecW = 5;
-  localparam int unsigned AwaitDepth = 8;
-  localparam int unsigned EarlyDepth = 2;
   localparam int unsigned PrefetchDepth = 2;
 
   function automatic logic [2:0] last_bytes(logic [7:0] keep);
@@ -51,185 +51,105 @@ module yl_host_egress
   endfunction
 
   // Beat store pointers, one extra bit for full
-  logic     [                  PtrW:0] wr_ptr_q;
-  logic     [                  PtrW:0] rd_ptr_q;
-  logic     [                  PtrW:0] ram_count;
-  logic                                ram_full;
-  logic     [               Depth-1:0] last_q;
+  logic     [      PtrW:0] wr_ptr_q;
+  logic     [      PtrW:0] rd_ptr_q;
+  logic     [      PtrW:0] ram_count;
+  logic     [   Depth-1:0] last_q;
 
-  // Frame records
-  logic     [                  RecW:0] rec_wr_q;
-  logic     [                  RecW:0] rec_rd_q;
-  logic     [                  RecW:0] rec_vptr_q;
-  logic                                rec_full;
-  session_t                            rec_session_q[RecDepth];
-  logic     [                     2:0] rec_bytes_q  [RecDepth];
-  logic     [            RecDepth-1:0] rec_ovf_q;
-  logic     [            RecDepth-1:0] rec_known_q;
-  logic     [            RecDepth-1:0] rec_good_q;
+  // Room held for the segment being written
+  logic     [      PtrW:0] resv_q;
+  logic     [      PtrW:0] resv_beats;
+  logic     [      PtrW:0] free_beats;
+  logic                    rec_full;
+  len_t                    room_q;
 
-  // Frame being written
-  logic                                in_frame_q;
-  logic                                storing_q;
-  logic                                has_rec_q;
-  logic                                ovf_q;
+  // Segment records, one per reservation
+  logic     [      RecW:0] rec_wr_q;
+  logic     [      RecW:0] rec_rd_q;
+  logic     [      RecW:0] rec_vptr_q;
+  logic     [    RecW-1:0] cur_rec;
+  session_t                rec_session_q[RecDepth];
+  logic     [         2:0] rec_bytes_q  [RecDepth];
+  logic     [RecDepth-1:0] rec_known_q;
+  logic     [RecDepth-1:0] rec_good_q;
 
-  logic                                first;
-  logic                                start_ok;
-  logic                                store;
-  logic                                truncate;
-  logic                                fail;
-  logic                                frame_rec;
-  logic     [                RecW-1:0] cur_rec;
-  logic     [                PtrW-1:0] prev_ptr;
-
-  logic                                frame_end;
-  logic                                await_push;
-  logic                                await_pop;
-  logic                                await_rec;
-  logic                                await_empty;
-  logic                                await_full;
-  logic     [$clog2(AwaitDepth+1)-1:0] await_count;
-
-  logic                                early_push;
-  logic                                early_pop;
-  logic                                early_good;
-  logic                                early_empty;
-  logic                                early_full;
-  logic     [$clog2(EarlyDepth+1)-1:0] early_count;
-
-  logic                                pair;
-  logic                                pair_good;
-  logic                                pair_rec;
+  logic                    in_frame_q;
+  logic                    store;
 
   assign ram_count = wr_ptr_q - rd_ptr_q;
-  assign ram_full  = ram_count[PtrW];
-  assign rec_full  = (rec_wr_q - rec_rd_q) == (RecW + 1)'(RecDepth);
+  assign rec_full = (rec_wr_q - rec_rd_q) == (RecW + 1)'(RecDepth);
+  assign resv_beats = (PtrW + 1)'(egr_resv_len_i[LEN_W-1:3])
+                    + (PtrW + 1)'(egr_resv_len_i[2:0] != '0);
+  assign free_beats = (PtrW + 1)'(Depth) - ram_count - resv_q;
+  assign store = pay_valid_i;
 
-  always_comb begin
-    first     = pay_i.first;
-    start_ok  = !ram_full && !rec_full;
-    store     = pay_valid_i && (first ? start_ok : storing_q && !ram_full);
-    truncate  = pay_valid_i && !first && storing_q && ram_full;
-    fail      = pay_valid_i && (first ? !start_ok : !storing_q || ram_full);
-    frame_rec = first ? start_ok : has_rec_q;
-    cur_rec   = first ? rec_wr_q[RecW-1:0] : rec_wr_q[RecW-1:0] - 1'b1;
-    prev_ptr  = wr_ptr_q[PtrW-1:0] - 1'b1;
+  // A beat of a segment reserved in this same cycle goes to the new record
+  assign cur_rec = egr_resv_valid_i ? rec_wr_q[RecW-1:0] : rec_wr_q[RecW-1:0] - 1'b1;
+
+  // Count the room
+  // The room is taken from the registers of the cycle before, so it lags a reservation by two
+  // cycles. Stores only move beats from the reservation into the store and reads only add room.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_q <= '0;
+      room_q <= '0;
+    end else begin
+      if (store && pay_i.last) begin
+        resv_q <= '0;
+      end else if (egr_resv_valid_i) begin
+        resv_q <= resv_beats - (PtrW + 1)'(store);
+      end else if (store) begin
+        resv_q <= resv_q - 1'b1;
+      end
+      room_q <= rec_full ? '0 : len_t'({free_beats, 3'b000});
+    end
   end
 
+  assign egr_room_o = room_q;
+
+  // Write the beats of a reserved segment
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q   <= '0;
       rec_wr_q   <= '0;
       in_frame_q <= 1'b0;
-      storing_q  <= 1'b0;
-      has_rec_q  <= 1'b0;
-      ovf_q      <= 1'b0;
       last_q     <= '0;
     end else begin
       if (store) begin
         wr_ptr_q                   <= wr_ptr_q + 1'b1;
         last_q[wr_ptr_q[PtrW-1:0]] <= pay_i.last;
+        in_frame_q                 <= !pay_i.last;
       end
-      if (truncate) begin
-        last_q[prev_ptr] <= 1'b1;
-      end
-      if (pay_valid_i && first && start_ok) begin
+      if (egr_resv_valid_i) begin
         rec_wr_q <= rec_wr_q + 1'b1;
-      end
-      if (pay_valid_i) begin
-        in_frame_q <= !pay_i.last;
-        storing_q  <= store && !pay_i.last;
-        has_rec_q  <= frame_rec;
-        ovf_q      <= first ? fail : ovf_q || fail;
       end
     end
   end
 
-  // Record contents
+  // Record contents, the verdicts pair with the records in order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_ovf_q   <= '0;
       rec_known_q <= '0;
       rec_good_q  <= '0;
+      rec_vptr_q  <= '0;
     end else begin
-      if (pay_valid_i && first && start_ok) begin
-        rec_ovf_q[cur_rec]   <= 1'b0;
-        rec_known_q[cur_rec] <= 1'b0;
+      if (egr_resv_valid_i) begin
+        rec_known_q[rec_wr_q[RecW-1:0]] <= 1'b0;
       end
-      if (truncate) begin
-        rec_ovf_q[cur_rec] <= 1'b1;
-      end
-      if (pair && pair_rec) begin
+      if (verdict_i.valid) begin
         rec_known_q[rec_vptr_q[RecW-1:0]] <= 1'b1;
-        rec_good_q[rec_vptr_q[RecW-1:0]]  <= pair_good;
+        rec_good_q[rec_vptr_q[RecW-1:0]]  <= verdict_i.good;
+        rec_vptr_q                        <= rec_vptr_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pay_valid_i && first && start_ok) begin
+    if (store && pay_i.first) begin
       rec_session_q[cur_rec] <= pay_i.session;
     end
     if (store && pay_i.last) begin
       rec_bytes_q[cur_rec] <= last_bytes(pay_i.keep);
-    end else if (truncate) begin
-      rec_bytes_q[cur_rec] <= 3'd7;
-    end
-  end
-
-  assign egr_overflow_o = ovf_q;
-
-  // Pair verdicts with frame ends in order
-  //
-  // The parser can push a frame's last beat a cycle after its event, so a verdict may come first.
-  // It then waits in the early queue. Frames with payload end at least eight cycles apart, so at
-  // most one verdict waits and two entries leave a margin. Only one of the two queues is ever
-  // non-empty.
-  assign frame_end      = pay_valid_i && pay_i.last;
-  assign pair           = (!early_empty || verdict_i.valid) && (!await_empty || frame_end);
-  assign pair_good      = early_empty ? verdict_i.good : early_good;
-  assign pair_rec       = await_empty ? frame_rec : await_rec;
-  assign await_push     = frame_end && !(pair && await_empty);
-  assign await_pop      = pair && !await_empty;
-  assign early_push     = verdict_i.valid && !(pair && early_empty);
-  assign early_pop      = pair && !early_empty;
-
-  yl_fifo #(
-      .Width(1),
-      .Depth(AwaitDepth)
-  ) u_await (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (await_push),
-      .data_i (frame_rec),
-      .pop_i  (await_pop),
-      .data_o (await_rec),
-      .empty_o(await_empty),
-      .full_o (await_full),
-      .count_o(await_count)
-  );
-
-  yl_fifo #(
-      .Width(1),
-      .Depth(EarlyDepth)
-  ) u_early (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (early_push),
-      .data_i (verdict_i.good),
-      .pop_i  (early_pop),
-      .data_o (early_good),
-      .empty_o(early_empty),
-      .full_o (early_full),
-      .count_o(early_count)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_vptr_q <= '0;
-    end else if (pair && pair_rec) begin
-      rec_vptr_q <= rec_vptr_q + 1'b1;
     end
   end
 
@@ -343,7 +263,7 @@ module yl_host_egress
       m_keep_q  <= head_last ? code_keep(rec_bytes_q[head_rec]) : 8'hFF;
       m_last_q  <= head_last;
       m_dest_q  <= rec_session_q[head_rec];
-      m_user_q  <= head_last && rec_good_q[head_rec] && !rec_ovf_q[head_rec];
+      m_user_q  <= head_last && rec_good_q[head_rec];
       if (head_last) begin
         rec_rd_q <= rec_rd_q + 1'b1;
       end
@@ -361,24 +281,29 @@ module yl_host_egress
 
   assign busy_o = ram_count != '0 || inflight_q || !pf_empty || m_valid_q || rec_wr_q != rec_rd_q;
 
-  logic unused_counts;
-  assign unused_counts = ^{await_count, early_count, pf_full};
+  logic unused_full;
+  assign unused_full = pf_full;
 
   // Input contract and output handshake
   `YL_ASSERT(a_first_outside, pay_valid_i |-> pay_i.first == !in_frame_q, clk_i, rst_ni)
+  `YL_ASSERT(a_store_reserved, store |-> (resv_q != '0) || egr_resv_valid_i, clk_i, rst_ni)
+  `YL_ASSERT(a_resv_after_last, egr_resv_valid_i |-> !in_frame_q && (resv_q == '0), clk_i, rst_ni)
+  `YL_ASSERT(a_resv_fits,
+             egr_resv_valid_i |-> !rec_full && ((PtrW + 1)'(Depth) - ram_count >= resv_beats),
+             clk_i, rst_ni)
+  `YL_ASSERT(a_first_has_record,
+             store && pay_i.first |-> (rec_wr_q != rec_rd_q) || egr_resv_valid_i, clk_i, rst_ni)
+  `YL_ASSERT(a_verdict_has_record, verdict_i.valid |-> rec_vptr_q != rec_wr_q, clk_i, rst_ni)
   `YL_ASSERT(a_full_beats, pay_valid_i && !pay_i.last |-> pay_i.keep == 8'hFF, clk_i, rst_ni)
   `YL_ASSERT(
       a_last_keep,
       pay_valid_i && pay_i.last |-> pay_i.keep[0] && (pay_i.keep & (pay_i.keep + 8'd1)) == 8'd0,
       clk_i, rst_ni)
-  `YL_ASSERT_NEVER(a_one_side_waits, !await_empty && !early_empty, clk_i, rst_ni)
-  `YL_ASSERT_NEVER(a_await_overflow, await_push && await_full && !await_pop, clk_i, rst_ni)
-  `YL_ASSERT_NEVER(a_early_overflow, early_push && early_full && !early_pop, clk_i, rst_ni)
   `YL_ASSERT(a_rx_stable, m_rx_tvalid_o && !m_rx_tready_i |=> m_rx_tvalid_o && $stable
                           ({m_rx_tdata_o, m_rx_tkeep_o, m_rx_tlast_o, m_rx_tdest_o, m_rx_tuser_o}),
              clk_i, rst_ni)
   `YL_ASSERT(a_count_range, ram_count <= (PtrW + 1)'(Depth), clk_i, rst_ni)
   `YL_ASSERT(a_vptr_behind, (rec_vptr_q - rec_rd_q) <= (rec_wr_q - rec_rd_q), clk_i, rst_ni)
-  `YL_ASSERT_KNOWN(a_out_known, {m_rx_tvalid_o, egr_overflow_o}, clk_i, rst_ni)
+  `YL_ASSERT_KNOWN(a_out_known, {m_rx_tvalid_o, egr_resv_valid_i}, clk_i, rst_ni)
 
 endmodule

@@ -37,6 +37,7 @@ module yl_host_regs
     input  sess_status_t                   status_i   [NumSessions],
     input  logic         [NumSessions-1:0] spec_busy_i,
     input  logic         [NumSessions-1:0] in_flight_i,
+    input  logic         [NumSessions-1:0] ctl_req_i,
     input  logic         [     FREE_W-1:0] bank_free_i[NumSessions],
     input  logic         [     RECORD_W:0] rec_free_i [NumSessions],
 
@@ -228,7 +229,7 @@ module yl_host_regs
       CMD_OPEN: begin
         wr_cmd_ok = wr_closed && !spec_busy_i[wr_dec.session] &&
             !in_flight_i[wr_dec.session] && !ing_open_i[wr_dec.session] &&
-            !evt_final_pend_i[wr_dec.session];
+            !ctl_req_i[wr_dec.session] && !evt_final_pend_i[wr_dec.session];
       end
       CMD_CLOSE: begin
         wr_cmd_ok = wr_state == TCP_ESTABLISHED || wr_state == TCP_CLOSE_WAIT;

@@ -234,6 +234,18 @@ package yl_pkg;
     logic        too_long;
   } rx_word_t;
 
+  // 16-bit halves of the receive 4-tuple, compared as their words arrive
+  typedef enum logic [2:0] {
+    HALF_SRC_IP_HI  = 3'd0,
+    HALF_SRC_IP_LO  = 3'd1,
+    HALF_DST_IP_HI  = 3'd2,
+    HALF_DST_IP_LO  = 3'd3,
+    HALF_SRC_PORT   = 3'd4,
+    HALF_DST_PORT   = 3'd5
+  } tuple_half_e;
+
+  localparam int unsigned NUM_TUPLE_HALVES = 6;
+
   // Early session notice from the 4-tuple match
   typedef struct packed {
     logic     valid;

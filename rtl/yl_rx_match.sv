@@ -7,35 +7,72 @@ module yl_rx_match
 #(
     parameter int unsigned NumSessions = NUM_SESSIONS
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  sess_cfg_t                   sess_cfg_i[NumSessions],
-    input  logic      [NumSessions-1:0] match_en_i,
-    input  logic                        lookup_i,
-    input  logic                        qualify_i,
-    input  logic      [           31:0] dst_ip_i,
-    input  logic      [           31:0] src_ip_i,
-    input  logic      [           15:0] dst_port_i,
-    input  logic      [           15:0] src_port_i,
-    output logic                        hit_o,
-    output session_t                    session_o,
-    output rx_hint_t                    hint_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  sess_cfg_t                        sess_cfg_i   [     NumSessions],
+    input  logic      [     NumSessions-1:0] match_en_i,
+    input  logic      [NUM_TUPLE_HALVES-1:0] half_valid_i,
+    input  logic      [                15:0] half_i       [NUM_TUPLE_HALVES],
+    input  logic                             lookup_i,
+    input  logic                             qualify_i,
+    output logic                             hit_o,
+    output session_t                         session_o,
+    output logic                             hit_now_o,
+    output session_t                         session_now_o,
+    output rx_hint_t                         hint_o
 );
 
   localparam int unsigned TreeLevels = (NumSessions > 1) ? $clog2(NumSessions) : 1;
   localparam int unsigned TreeWidth = 2 ** TreeLevels;
 
+  logic     [NumSessions-1:0] half_eq_q [NUM_TUPLE_HALVES];
   logic     [NumSessions-1:0] tuple_eq;
   logic                       any_hit;
   session_t                   first_hit;
 
-  // Compare every open session
-  for (genvar s = 0; s < NumSessions; s++) begin : g_cmp
-    assign tuple_eq[s] = match_en_i[s]
-                       && (sess_cfg_i[s].local_ip == dst_ip_i)
-                       && (sess_cfg_i[s].remote_ip == src_ip_i)
-                       && (sess_cfg_i[s].local_port == dst_port_i)
-                       && (sess_cfg_i[s].remote_port == src_port_i);
+  // Session half of each tuple field
+  function automatic logic [15:0] cfg_half(logic [31:0] local_ip, logic [31:0] remote_ip,
+                                           logic [15:0] local_port, logic [15:0] remote_port,
+                                           tuple_half_e half);
+    unique case (half)
+      HALF_SRC_IP_HI: return remote_ip[31:16];
+      HALF_SRC_IP_LO: return remote_ip[15:0];
+      HALF_DST_IP_HI: return local_ip[31:16];
+      HALF_DST_IP_LO: return local_ip[15:0];
+      HALF_SRC_PORT:  return remote_port;
+      default:        return local_port;
+    endcase
+  endfunction
+
+  // Compare each half in the cycle its word is at the input
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int h = 0; h < NUM_TUPLE_HALVES; h++) begin
+        half_eq_q[h] <= '0;
+      end
+    end else begin
+      for (int h = 0; h < NUM_TUPLE_HALVES; h++) begin
+        if (half_valid_i[h]) begin
+          for (int s = 0; s < NumSessions; s++) begin
+            half_eq_q[h][s] <= half_i[h] == cfg_half(
+                sess_cfg_i[s].local_ip,
+                sess_cfg_i[s].remote_ip,
+                sess_cfg_i[s].local_port,
+                sess_cfg_i[s].remote_port,
+                tuple_half_e'(h)
+            );
+          end
+        end
+      end
+    end
+  end
+
+  // Combine the registered halves
+  always_comb begin
+    tuple_eq = match_en_i;
+    for (int h = 0; h < NUM_TUPLE_HALVES; h++) begin
+      tuple_eq = tuple_eq & half_eq_q[h];
+    end
   end
 
   // Pick the lowest session on a duplicate tuple, in a tree of two-way steps
@@ -71,8 +108,12 @@ module yl_rx_match
     end
   end
 
+  // Result as seen by the end of this cycle
+  assign hit_now_o     = lookup_i ? any_hit : hit_o;
+  assign session_now_o = lookup_i ? first_hit : session_o;
+
   // Hint in the lookup cycle, registered by the parser
-  assign hint_o = '{valid: lookup_i && qualify_i && any_hit, session: first_hit};
+  assign hint_o        = '{valid: lookup_i && qualify_i && any_hit, session: first_hit};
 
   `YL_ASSERT_KNOWN(a_lookup_known, lookup_i, clk_i, rst_ni)
   `YL_ASSERT(a_hint_is_hit, hint_o.valid |=> hit_o, clk_i, rst_ni)

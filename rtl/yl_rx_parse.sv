@@ -13,7 +13,7 @@ module yl_rx_parse
     // Only the local MAC address is used here
     input  global_cfg_t                    cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sess_cfg_t                      sess_cfg_i    [NumSessions],
+    input  sess_cfg_t                      sess_cfg_i      [NumSessions],
     input  logic        [ NumSessions-1:0] match_en_i,
     input  logic                           rx_valid_i,
     input  rx_word_t                       rx_word_i,
@@ -24,7 +24,9 @@ module yl_rx_parse
     output rx_event_t                      rx_evt_o,
     output logic                           pay_valid_o,
     output rx_pay_t                        pay_o,
-    input  logic                           egr_overflow_i,
+    input  len_t                           egr_room_i,
+    output logic                           egr_resv_valid_o,
+    output len_t                           egr_resv_len_o,
     output logic                           rx_frame_o,
     output logic        [NUM_RX_DROPS-1:0] rx_drop_o
 );
@@ -42,7 +44,7 @@ module yl_rx_parse
   localparam logic [3:0] MinDataOffset = 4'd5;
   localparam logic [3:0] IpVersion4 = 4'd4;
   localparam logic [LEN_W-1:0] TcpHeaderBytes = LEN_W'(20);
-  localparam int unsigned TcpKeptBytes = 16;
+  localparam int unsigned TcpKeptBytes = 11;
 
   // Masks of the pseudo-header bytes (total length, protocol, addresses) in words 2 to 4
   localparam logic [7:0] PseudoPlainW2 = 8'b1000_0011;
@@ -54,6 +56,11 @@ module yl_rx_parse
 
   typedef logic [WordIdxW-1:0] word_idx_t;
   typedef logic [OffW-1:0] offset_t;
+
+  // TCP header byte held in each capture register, bytes 4 to 15 without the data offset
+  function automatic int unsigned kept_byte(int unsigned index);
+    return (index < 8) ? index + 4 : index + 5;
+  endfunction
 
   // Big-endian 16-bit field starting at a lane
   function automatic logic [15:0] be16(logic [63:0] data, int unsigned lane);
@@ -95,162 +102,193 @@ module yl_rx_parse
   endfunction
 
   // Input word
-  logic                         acc;
-  logic                         sof;
-  logic                         eof;
-  logic                         single_word;
-  word_idx_t                    widx;
-  logic      [            63:0] data;
-  logic                         in_frame_q;
-  word_idx_t                    widx_q;
+  logic                             acc;
+  logic                             sof;
+  logic                             eof;
+  logic                             single_word;
+  word_idx_t                        widx;
+  logic      [                63:0] data;
+  logic                             in_frame_q;
+  word_idx_t                        widx_q;
 
   // Ethernet and IPv4 fields
-  logic                         tag_now;
-  logic                         mac_ok_q;
-  logic                         vlan_q;
-  logic                         etype_ok_q;
-  logic      [             7:0] ver_ihl_q;
-  logic                         ihl_seen_q;
-  logic      [            15:0] total_len_q;
-  logic                         frag_q;
-  logic      [             7:0] proto_q;
-  logic      [            31:0] src_ip_q;
-  logic      [            31:0] dst_ip_q;
-  offset_t                      l2_off;
-  logic      [             3:0] ihl;
+  logic                             tag_now;
+  logic                             mac_ok_q;
+  logic                             vlan_q;
+  logic                             etype_ok_q;
+  logic      [                 7:0] ver_ihl_q;
+  logic                             ihl_seen_q;
+  logic      [                15:0] total_len_q;
+  logic                             frag_q;
+  logic      [                 7:0] proto_q;
+  offset_t                          l2_off;
+  logic      [                 3:0] ihl;
 
   // Offsets derived from the header
-  offset_t                      t_q;
-  logic                         t_valid_q;
-  offset_t                      pend_q;
-  offset_t                      pend_fcs_q;
-  word_idx_t                    pend_last_w_q;
-  len_t                         tcp_len_q;
-  logic                         ip_len_ok_q;
-  logic                         tcp_len_ok_q;
-  logic      [        OffW-4:0] t_word;
-  logic                         t_phase;
-  logic                         tcp_region;
-  word_idx_t                    rel;
+  offset_t                          t_q;
+  logic                             t_valid_q;
+  offset_t                          pend_q;
+  offset_t                          pend_fcs_q;
+  word_idx_t                        pend_last_w_q;
+  len_t                             tcp_len_q;
+  logic                             ip_len_ok_q;
+  logic                             tcp_len_ok_q;
+  logic      [            OffW-4:0] t_word;
+  logic                             t_phase;
+  logic                             tcp_region;
+  word_idx_t                        rel;
 
   // TCP header
-  logic      [             7:0] tcp_hdr_q       [TcpKeptBytes];
-  logic                         ports_word;
-  logic                         do_word;
-  logic      [             3:0] do_in;
-  logic                         syn_in;
-  logic                         lookup_q;
-  logic                         hdr_ready_q;
-  offset_t                      p_q;
-  len_t                         pay_len_q;
-  logic                         do_ok_q;
-  logic                         syn_q;
-  logic                         opts_q;
-  logic      [     OptLenW-1:0] opt_len_q;
-  len_t                         pay_len_in;
-  logic                         do_borrow;
+  logic      [                 7:0] tcp_hdr_q       [    TcpKeptBytes];
+  logic      [                 7:0] tcp_hdr_d       [    TcpKeptBytes];
+  logic                             ports_word;
+  logic                             do_word;
+  logic      [                 3:0] do_in;
+  logic                             syn_in;
+  logic                             lookup_q;
+  logic                             hdr_ready_q;
+  offset_t                          p_q;
+  len_t                             pay_len_q;
+  logic                             do_ok_q;
+  logic                             syn_q;
+  logic                             opts_q;
+  logic      [         OptLenW-1:0] opt_len_q;
+  len_t                             pay_len_in;
+  logic                             do_borrow;
+  logic                             do_ok_in;
+  logic                             walk_in;
+
+  // Egress room, sampled at the data offset
+  logic      [             LEN_W:0] slack_q;
+  logic                             fits_in;
+  logic                             fits_q;
+  logic                             has_pay_in;
+  logic                             has_pay_q;
+  logic      [                 2:0] resv_age_q;
 
   // Match
-  logic                         qualify;
-  logic                         hit;
-  session_t                     hit_session;
+  logic      [NUM_TUPLE_HALVES-1:0] half_valid;
+  logic      [                15:0] half            [NUM_TUPLE_HALVES];
+  logic                             qualify;
+  logic                             hit;
+  session_t                         hit_session;
+  logic                             hit_now;
+  session_t                         session_now;
 
   // Decision after the data offset
-  logic                         decide;
-  logic                         decided_q;
-  logic                         evt_go_q;
-  logic                         claimed_q;
-  logic                         lost_q;
-  logic                         struct_ok;
-  logic                         go;
-  logic                         needs_walk;
-  logic                         claim;
-  logic                         evt_go;
-  logic                         lost;
-  logic                         claimed;
+  logic                             decide;
+  logic                             decided_q;
+  logic                             evt_go_q;
+  logic                             claimed_q;
+  logic                             lost_q;
+  logic                             struct_ok;
+  logic                             go;
+  logic                             needs_walk;
+  logic                             claim;
+  logic                             evt_go;
+  logic                             lost;
+  logic                             claimed;
 
   // Option walker
-  logic                         walker_busy;
-  logic                         walker_done;
-  logic                         walker_release;
-  logic                         mss_valid;
-  logic      [            15:0] mss;
-  logic                         wscale_valid;
-  logic      [             3:0] wscale;
+  logic                             walker_busy;
+  logic                             walker_done;
+  logic                             walker_release;
+  logic                             mss_valid;
+  logic      [                15:0] mss;
+  logic                             wscale_valid;
+  logic      [                 3:0] wscale;
 
   // Checksums
-  csum_t                        ip_acc_q;
-  csum_t                        tcp_acc_q;
-  logic      [             7:0] ip_pairs;
-  logic      [             7:0] tcp_bytes;
-  csum_t                        ip_acc_next;
-  csum_t                        tcp_acc_next;
-  csum_t                        tcp_final;
-  csum_t                        tcp_inject;
-  logic                         ip_ok;
-  logic                         tcp_csum_ok;
+  csum_t                            ip_acc_q;
+  csum_t                            tcp_acc_q;
+  logic      [                 7:0] ip_pairs;
+  logic      [                 7:0] tcp_bytes;
+  csum_t                            ip_acc_next;
+  csum_t                            tcp_acc_next;
+  csum_t                            tcp_final;
+  csum_t                            tcp_inject;
+  logic                             ip_ok;
+  logic                             tcp_csum_ok;
 
   // Payload
-  logic                         pay_started_q;
-  logic                         pay_done_q;
-  logic      [            47:0] pend_data_q;
-  logic      [             5:0] pend_keep_q;
-  logic                         flush_q;
-  logic                         flush_shift6_q;
-  session_t                     flush_session_q;
-  logic                         pay_active;
-  logic                         shift6;
-  logic      [             7:0] lo_mask;
-  logic      [             7:0] hi_mask;
-  logic      [             7:0] cur_pay;
-  logic      [             5:0] lo_keep;
-  logic      [             7:0] new_pend;
-  logic      [             7:0] normal_keep;
-  logic                         end_here;
-  logic                         emit_normal;
-  logic                         emit_direct;
-  logic                         emit_last;
-  logic                         flush_next;
-  logic      [            47:0] beat_hi_data;
-  logic      [             5:0] beat_hi_keep;
-  logic      [            47:0] beat_lo_data;
-  logic      [             5:0] beat_lo_keep;
-  logic      [            63:0] beat_data;
-  logic      [             7:0] beat_keep;
+  logic                             pay_started_q;
+  logic                             pay_done_q;
+  logic      [                47:0] pend_data_q;
+  logic      [                 5:0] pend_keep_q;
+  logic                             flush_q;
+  logic                             flush_shift6_q;
+  session_t                         flush_session_q;
+  logic                             pay_active;
+  logic                             shift6;
+  logic      [                 7:0] lo_mask;
+  logic      [                 7:0] hi_mask;
+  logic      [                 7:0] cur_pay;
+  logic      [                 5:0] lo_keep;
+  logic      [                 7:0] new_pend;
+  logic      [                 7:0] normal_keep;
+  logic                             end_here;
+  logic                             emit_normal;
+  logic                             emit_direct;
+  logic                             emit_empty;
+  logic                             emit_last;
+  logic                             flush_next;
+  logic      [                47:0] beat_hi_data;
+  logic      [                 5:0] beat_hi_keep;
+  logic      [                47:0] beat_lo_data;
+  logic      [                 5:0] beat_lo_keep;
+  logic      [                63:0] beat_data;
+  logic      [                 7:0] beat_keep;
 
   // Frame end
-  offset_t                      frame_end;
-  logic                         truncated;
-  logic                         frame_ok;
-  logic                         has_payload;
-  logic      [NUM_RX_DROPS-1:0] drop;
+  offset_t                          frame_end;
+  logic                             truncated;
+  logic                             frame_ok;
+  logic      [    NUM_RX_DROPS-1:0] drop;
+
+  // Header of the frame being received
+  rx_event_t                        cur_view;
+  logic                             frame_open;
+  logic                             early_hdr;
+  logic                             early_go_q;
+  logic                             cur_go;
+  logic                             cur_hdr_want;
+  logic                             hdr_sent_q;
+  logic                             head_hdr;
+  logic                             head_opts_ok;
+  logic                             head_hdr_issue;
+  logic                             cur_hdr_issue;
+  logic                             hdr_issue;
+  logic                             q_empty;
+  logic                             hdr_open_q;
+  rx_event_t                        hdr_out;
 
   // Event queue
-  logic                         new_evt;
-  logic                         new_wait;
-  rx_event_t                    evt_new;
-  rx_event_t                    evt_fifo_q      [    EvtDepth];
-  logic      [    EvtDepth-1:0] evt_wait_q;
-  logic      [     EvtPtrW-1:0] evt_wr_q;
-  logic      [     EvtPtrW-1:0] evt_rd_q;
-  logic      [   EvtCountW-1:0] evt_count_q;
-  rx_event_t                    evt_head;
-  logic                         head_wait;
-  logic                         head_ready;
-  logic                         direct_ready;
-  logic                         head_wants;
-  logic                         direct_wants;
-  session_t                     next_session;
-  logic                         hint_ok;
-  logic                         replay;
-  rx_hint_t                     match_hint;
-  logic                         hint_seen_q;
-  session_t                     hint_last_q;
-  logic                         evt_push;
-  logic                         evt_pop;
-  logic                         out_load;
-  logic                         out_wait;
-  rx_event_t                    out_evt;
+  logic                             new_evt;
+  logic                             new_wait;
+  rx_event_t                        evt_new;
+  rx_event_t                        evt_fifo_q      [        EvtDepth];
+  logic      [        EvtDepth-1:0] evt_wait_q;
+  logic      [        EvtDepth-1:0] evt_hdr_q;
+  logic      [         EvtPtrW-1:0] evt_wr_q;
+  logic      [         EvtPtrW-1:0] evt_rd_q;
+  logic      [       EvtCountW-1:0] evt_count_q;
+  rx_event_t                        evt_head;
+  logic                             head_wait;
+  logic                             head_ready;
+  logic                             direct_ready;
+  logic                             head_wants;
+  logic                             direct_wants;
+  session_t                         next_session;
+  logic                             hint_ok;
+  logic                             replay;
+  rx_hint_t                         match_hint;
+  logic                             hint_seen_q;
+  session_t                         hint_last_q;
+  logic                             evt_push;
+  logic                             evt_pop;
+  logic                             out_load;
+  logic                             out_wait;
+  rx_event_t                        out_evt;
 
   // Qualify the input word
   assign data        = rx_word_i.data;
@@ -285,8 +323,6 @@ module yl_rx_parse
       total_len_q <= '0;
       frag_q      <= 1'b0;
       proto_q     <= '0;
-      src_ip_q    <= '0;
-      dst_ip_q    <= '0;
     end else if (acc) begin
       if (sof) begin
         mac_ok_q   <= {data[7:0], data[15:8], data[23:16], data[31:24], data[39:32], data[47:40]}
@@ -318,24 +354,9 @@ module yl_rx_parse
         end
       end
 
-      if (widx == word_idx_t'(3)) begin
-        if (vlan_q) begin
-          frag_q          <= data[5] || (be16(data, 0) & 16'h1FFF) != '0;
-          proto_q         <= data[31:24];
-          src_ip_q[31:16] <= be16(data, 6);
-        end else begin
-          src_ip_q        <= {be16(data, 2), be16(data, 4)};
-          dst_ip_q[31:16] <= be16(data, 6);
-        end
-      end
-
-      if (widx == word_idx_t'(4)) begin
-        if (vlan_q) begin
-          src_ip_q[15:0] <= be16(data, 0);
-          dst_ip_q       <= {be16(data, 2), be16(data, 4)};
-        end else begin
-          dst_ip_q[15:0] <= be16(data, 0);
-        end
+      if ((widx == word_idx_t'(3)) && vlan_q) begin
+        frag_q  <= data[5] || (be16(data, 0) & 16'h1FFF) != '0;
+        proto_q <= data[31:24];
       end
     end
   end
@@ -378,6 +399,41 @@ module yl_rx_parse
   assign do_in = t_phase ? data[23:20] : data[55:52];
   assign syn_in = t_phase ? data[25] : data[57];
   assign {do_borrow, pay_len_in} = {1'b0, tcp_len_q} - (LEN_W + 1)'({do_in, 2'b00});
+  assign do_ok_in = (do_in >= MinDataOffset) && !do_borrow;
+  assign walk_in = syn_in && (do_in > MinDataOffset);
+
+  // Take the header bytes of this word
+  always_comb begin
+    for (int r = 0; r < TcpKeptBytes; r++) begin
+      tcp_hdr_d[r] = tcp_hdr_q[r];
+      if (acc && tcp_region && !t_phase && (rel == word_idx_t'((kept_byte(r) + 2) / 8))) begin
+        tcp_hdr_d[r] = data[8*((kept_byte(r)+2)%8)+:8];
+      end
+      if (acc && tcp_region && t_phase && (rel == word_idx_t'((kept_byte(r) + 6) / 8))) begin
+        tcp_hdr_d[r] = data[8*((kept_byte(r)+6)%8)+:8];
+      end
+    end
+  end
+
+  // Check the payload against the egress room
+  // The room is compared as tcp_len - room <= 4 * data offset, so the data offset word needs no
+  // add ahead of the compare. The difference is registered from the room one cycle earlier.
+  assign fits_in = slack_q[LEN_W] || (slack_q[LEN_W-1:0] <= LEN_W'({do_in, 2'b00}));
+  assign has_pay_in = tcp_len_q != LEN_W'({do_in, 2'b00});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slack_q    <= '0;
+      resv_age_q <= '0;
+    end else begin
+      slack_q <= {1'b0, tcp_len_q} - {1'b0, egr_room_i};
+      if (egr_resv_valid_o) begin
+        resv_age_q <= '0;
+      end else if (resv_age_q != '1) begin
+        resv_age_q <= resv_age_q + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,56 +448,102 @@ module yl_rx_parse
       syn_q       <= 1'b0;
       opts_q      <= 1'b0;
       opt_len_q   <= '0;
+      fits_q      <= 1'b0;
+      has_pay_q   <= 1'b0;
     end else begin
       lookup_q <= ports_word;
+      for (int r = 0; r < TcpKeptBytes; r++) begin
+        tcp_hdr_q[r] <= tcp_hdr_d[r];
+      end
 
       if (sof) begin
         hdr_ready_q <= 1'b0;
-      end
-
-      if (acc && tcp_region) begin
-        for (int r = 0; r < TcpKeptBytes; r++) begin
-          if (!t_phase && (rel == word_idx_t'((r + 2) / 8))) begin
-            tcp_hdr_q[r] <= data[8*((r+2)%8)+:8];
-          end
-          if (t_phase && (rel == word_idx_t'((r + 6) / 8))) begin
-            tcp_hdr_q[r] <= data[8*((r+6)%8)+:8];
-          end
-        end
       end
 
       if (do_word) begin
         hdr_ready_q <= 1'b1;
         p_q         <= t_q + offset_t'({do_in, 2'b00});
         pay_len_q   <= pay_len_in;
-        do_ok_q     <= (do_in >= MinDataOffset) && !do_borrow;
+        do_ok_q     <= do_ok_in;
         syn_q       <= syn_in;
         opts_q      <= do_in > MinDataOffset;
         opt_len_q   <= OptLenW'({do_in, 2'b00} - 6'd20);
+        fits_q      <= fits_in;
+        has_pay_q   <= has_pay_in && fits_in;
       end
     end
   end
 
-  // Match the 4-tuple one cycle after the ports
+  // Present the tuple halves of this word
+  always_comb begin
+    half_valid = '0;
+    for (int h = 0; h < NUM_TUPLE_HALVES; h++) begin
+      half[h] = '0;
+    end
+
+    if (acc && (widx == word_idx_t'(3))) begin
+      if (vlan_q) begin
+        half_valid[HALF_SRC_IP_HI] = 1'b1;
+        half[HALF_SRC_IP_HI]       = be16(data, 6);
+      end else begin
+        half_valid[HALF_SRC_IP_HI] = 1'b1;
+        half_valid[HALF_SRC_IP_LO] = 1'b1;
+        half_valid[HALF_DST_IP_HI] = 1'b1;
+        half[HALF_SRC_IP_HI]       = be16(data, 2);
+        half[HALF_SRC_IP_LO]       = be16(data, 4);
+        half[HALF_DST_IP_HI]       = be16(data, 6);
+      end
+    end
+
+    if (acc && (widx == word_idx_t'(4))) begin
+      if (vlan_q) begin
+        half_valid[HALF_SRC_IP_LO] = 1'b1;
+        half_valid[HALF_DST_IP_HI] = 1'b1;
+        half_valid[HALF_DST_IP_LO] = 1'b1;
+        half[HALF_SRC_IP_LO]       = be16(data, 0);
+        half[HALF_DST_IP_HI]       = be16(data, 2);
+        half[HALF_DST_IP_LO]       = be16(data, 4);
+      end else begin
+        half_valid[HALF_DST_IP_LO] = 1'b1;
+        half[HALF_DST_IP_LO]       = be16(data, 0);
+      end
+    end
+
+    if (acc && tcp_region && (rel == word_idx_t'(0))) begin
+      half_valid[HALF_SRC_PORT] = 1'b1;
+      half[HALF_SRC_PORT]       = t_phase ? be16(data, 6) : be16(data, 2);
+      if (!t_phase) begin
+        half_valid[HALF_DST_PORT] = 1'b1;
+        half[HALF_DST_PORT]       = be16(data, 4);
+      end
+    end
+
+    if (acc && tcp_region && t_phase && (rel == word_idx_t'(1))) begin
+      half_valid[HALF_DST_PORT] = 1'b1;
+      half[HALF_DST_PORT]       = be16(data, 0);
+    end
+  end
+
+  // Match the 4-tuple in the word after the ports
   assign qualify = mac_ok_q && etype_ok_q && (ver_ihl_q[7:4] == IpVersion4) && (ihl >= MinIhl)
                 && !frag_q && (proto_q == IP_PROTO_TCP);
 
   yl_rx_match #(
       .NumSessions(NumSessions)
   ) u_match (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .sess_cfg_i(sess_cfg_i),
-      .match_en_i(match_en_i),
-      .lookup_i  (lookup_q),
-      .qualify_i (qualify),
-      .dst_ip_i  (dst_ip_q),
-      .src_ip_i  (src_ip_q),
-      .dst_port_i({tcp_hdr_q[2], tcp_hdr_q[3]}),
-      .src_port_i({tcp_hdr_q[0], tcp_hdr_q[1]}),
-      .hit_o     (hit),
-      .session_o (hit_session),
-      .hint_o    (match_hint)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sess_cfg_i   (sess_cfg_i),
+      .match_en_i   (match_en_i),
+      .half_valid_i (half_valid),
+      .half_i       (half),
+      .lookup_i     (lookup_q),
+      .qualify_i    (qualify),
+      .hit_o        (hit),
+      .session_o    (hit_session),
+      .hit_now_o    (hit_now),
+      .session_now_o(session_now),
+      .hint_o       (match_hint)
   );
 
   // Decide on the first word after the data offset
@@ -470,6 +572,19 @@ module yl_rx_parse
       evt_go_q  <= evt_go;
       claimed_q <= claim;
       lost_q    <= lost;
+    end
+  end
+
+  // Reserve egress room for the payload once the event is certain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      egr_resv_valid_o <= 1'b0;
+      egr_resv_len_o   <= '0;
+    end else begin
+      egr_resv_valid_o <= decide && evt_go && has_pay_q;
+      if (decide) begin
+        egr_resv_len_o <= pay_len_q;
+      end
     end
   end
 
@@ -561,7 +676,7 @@ module yl_rx_parse
   end
 
   // Realign the payload to lane 0
-  assign pay_active = acc && !sof && evt_go && !pay_done_q;
+  assign pay_active = acc && !sof && evt_go && has_pay_q && !pay_done_q;
   assign shift6 = p_q[2];
   assign lo_mask = shift6 ? 8'h3F : 8'h03;
   assign hi_mask = ~lo_mask;
@@ -578,6 +693,8 @@ module yl_rx_parse
   always_comb begin
     emit_normal = pay_active && (normal_keep != '0);
     emit_direct = pay_active && end_here && (normal_keep == '0) && (new_pend != '0);
+    emit_empty  = pay_active && end_here && !pay_started_q && (normal_keep == '0)
+               && (new_pend == '0);
     flush_next = emit_normal && end_here && (new_pend != '0);
     emit_last = pay_active && end_here && !flush_next;
 
@@ -603,6 +720,12 @@ module yl_rx_parse
       beat_data = {beat_lo_data[15:0], beat_hi_data};
       beat_keep = {beat_lo_keep[1:0], beat_hi_keep};
     end
+
+    // A reserved segment cut short ahead of its payload still ends with one byte
+    if (emit_empty) begin
+      beat_data = '0;
+      beat_keep = 8'h01;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -618,7 +741,7 @@ module yl_rx_parse
       pay_o           <= '0;
     end else begin
       flush_q     <= flush_next;
-      pay_valid_o <= flush_q || emit_normal || emit_direct;
+      pay_valid_o <= flush_q || emit_normal || emit_direct || emit_empty;
       if (flush_q) begin
         pay_o <= '{
             session: flush_session_q,
@@ -627,7 +750,7 @@ module yl_rx_parse
             keep: beat_keep,
             data: beat_data
         };
-      end else if (emit_normal || emit_direct) begin
+      end else if (emit_normal || emit_direct || emit_empty) begin
         pay_o <= '{
             session: hit_session,
             first: !pay_started_q,
@@ -649,7 +772,7 @@ module yl_rx_parse
       end else if (pay_active) begin
         pend_data_q <= data[63:16];
         pend_keep_q <= new_pend[7:2];
-        if (emit_normal || emit_direct) begin
+        if (emit_normal || emit_direct || emit_empty) begin
           pay_started_q <= 1'b1;
         end
         if (end_here) begin
@@ -673,7 +796,6 @@ module yl_rx_parse
 
   assign truncated = pend_fcs_q > frame_end;
   assign frame_ok = !(rx_word_i.fcs_bad || rx_word_i.error || rx_word_i.runt || rx_word_i.too_long);
-  assign has_payload = pay_started_q || emit_normal || emit_direct;
 
   // Pick one drop reason, first match wins
   always_comb begin
@@ -721,36 +843,97 @@ module yl_rx_parse
     end
   end
 
+  // View the header of the frame being received
+  always_comb begin
+    cur_view             = '0;
+    cur_view.session     = session_now;
+    cur_view.egress_ok   = do_word ? fits_in : fits_q;
+    cur_view.has_payload = do_word ? (has_pay_in && fits_in) : has_pay_q;
+    cur_view.seq         = {tcp_hdr_d[0], tcp_hdr_d[1], tcp_hdr_d[2], tcp_hdr_d[3]};
+    cur_view.ack         = {tcp_hdr_d[4], tcp_hdr_d[5], tcp_hdr_d[6], tcp_hdr_d[7]};
+    cur_view.flags       = tcp_hdr_d[8];
+    cur_view.wnd         = {tcp_hdr_d[9], tcp_hdr_d[10]};
+    cur_view.payload_len = do_word ? pay_len_in : pay_len_q;
+  end
+
   // Form the event
   assign new_evt  = eof && !single_word && evt_go;
   assign new_wait = claimed;
 
   always_comb begin
-    evt_new             = '0;
-    evt_new.session     = hit_session;
-    evt_new.frame_ok    = frame_ok;
-    evt_new.ip_ok       = ip_ok;
-    evt_new.tcp_ok      = tcp_csum_ok && !truncated;
-    evt_new.egress_ok   = !egr_overflow_i;
-    evt_new.has_payload = has_payload;
-    evt_new.flags       = tcp_hdr_q[13];
-    evt_new.seq         = {tcp_hdr_q[4], tcp_hdr_q[5], tcp_hdr_q[6], tcp_hdr_q[7]};
-    evt_new.ack         = {tcp_hdr_q[8], tcp_hdr_q[9], tcp_hdr_q[10], tcp_hdr_q[11]};
-    evt_new.wnd         = {tcp_hdr_q[14], tcp_hdr_q[15]};
-    evt_new.payload_len = pay_len_q;
+    evt_new          = cur_view;
+    evt_new.frame_ok = frame_ok;
+    evt_new.ip_ok    = ip_ok;
+    evt_new.tcp_ok   = tcp_csum_ok && !truncated;
   end
 
-  // Hold events behind a SYN whose options are still being walked
-  assign evt_head       = evt_fifo_q[evt_rd_q];
-  assign head_wait      = evt_wait_q[evt_rd_q];
-  assign head_wants     = (evt_count_q != '0) && (!head_wait || walker_done);
-  assign direct_wants   = (evt_count_q == '0) && new_evt && (!new_wait || walker_done);
+  // Decide the header ahead of the event
+  // With the TCP header in lane 6, the word after the data offset can be the last word, so the
+  // event of a frame without SYN options is predicted from the data offset word. It uses the
+  // same terms that the decision registers one word later, and an assertion compares the two.
+  assign early_hdr = do_word && t_phase && !eof && qualify && hit_now && ip_len_ok_q
+                  && tcp_len_ok_q && do_ok_in && !walk_in;
+  assign frame_open = (acc && !sof) || in_frame_q;
+  assign cur_go = early_hdr || (decided_q ? evt_go_q : (decide && evt_go));
+  assign cur_hdr_want = frame_open && !hdr_sent_q && cur_go && (!claimed || walker_done);
 
-  // An event leaves only after a hint for its own session. A queued event can
-  // find a later frame's hint in front of it, so its hint is repeated first.
-  assign next_session   = (evt_count_q != '0) ? evt_head.session : evt_new.session;
+  assign q_empty = evt_count_q == '0;
+  assign evt_head = evt_fifo_q[evt_rd_q];
+  assign head_wait = evt_wait_q[evt_rd_q];
+  assign head_hdr = evt_hdr_q[evt_rd_q];
+  assign head_opts_ok = !head_wait || walker_done;
+
+  // Only the oldest pending event may send its header, after the event ahead of it has left
+  assign head_hdr_issue = !q_empty && !head_hdr && head_opts_ok;
+  assign cur_hdr_issue = q_empty && cur_hdr_want;
+  assign hdr_issue = head_hdr_issue || cur_hdr_issue;
+
+  always_comb begin
+    hdr_out = head_hdr_issue ? evt_head : cur_view;
+    if (head_hdr_issue ? head_wait : claimed) begin
+      hdr_out.mss_valid    = mss_valid;
+      hdr_out.mss          = mss;
+      hdr_out.wscale_valid = wscale_valid;
+      hdr_out.wscale       = wscale;
+    end
+    hdr_out.frame_ok = 1'b0;
+    hdr_out.ip_ok    = 1'b0;
+    hdr_out.tcp_ok   = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_sent_q     <= 1'b0;
+      early_go_q     <= 1'b0;
+      rx_hdr_valid_o <= 1'b0;
+      rx_hdr_o       <= '0;
+    end else begin
+      if (sof) begin
+        hdr_sent_q <= 1'b0;
+        early_go_q <= 1'b0;
+      end else begin
+        if (cur_hdr_issue) begin
+          hdr_sent_q <= 1'b1;
+        end
+        if (early_hdr) begin
+          early_go_q <= 1'b1;
+        end
+      end
+      rx_hdr_valid_o <= hdr_issue;
+      if (hdr_issue) begin
+        rx_hdr_o <= hdr_out;
+      end
+    end
+  end
+
+  // Send an event only after its header, and after a hint for its own session
+  // A queued event can find a later frame's hint in front of it, so its hint is repeated first.
+  assign head_wants     = !q_empty && head_hdr && head_opts_ok;
+  assign direct_wants   = q_empty && new_evt && hdr_sent_q && (!new_wait || walker_done);
+
+  assign next_session   = !q_empty ? evt_head.session : evt_new.session;
   assign hint_ok        = hint_seen_q && (hint_last_q == next_session);
-  assign replay         = (head_wants || direct_wants) && !hint_ok;
+  assign replay         = (head_wants || direct_wants || head_hdr_issue) && !hint_ok;
   assign head_ready     = head_wants && hint_ok;
   assign direct_ready   = direct_wants && hint_ok;
   assign evt_pop        = head_ready;
@@ -778,6 +961,7 @@ module yl_rx_parse
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      evt_hdr_q      <= '0;
       evt_wr_q       <= '0;
       evt_rd_q       <= '0;
       evt_count_q    <= '0;
@@ -785,7 +969,11 @@ module yl_rx_parse
       rx_evt_o       <= '0;
     end else begin
       if (evt_push) begin
-        evt_wr_q <= evt_wr_q + 1'b1;
+        evt_hdr_q[evt_wr_q] <= hdr_sent_q || cur_hdr_issue;
+        evt_wr_q            <= evt_wr_q + 1'b1;
+      end
+      if (head_hdr_issue) begin
+        evt_hdr_q[evt_rd_q] <= 1'b1;
       end
       if (evt_pop) begin
         evt_rd_q <= evt_rd_q + 1'b1;
@@ -813,6 +1001,17 @@ module yl_rx_parse
     end
   end
 
+  // Track the open header for the checks below
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_open_q <= 1'b0;
+    end else if (rx_hdr_valid_o) begin
+      hdr_open_q <= 1'b1;
+    end else if (rx_evt_valid_o) begin
+      hdr_open_q <= 1'b0;
+    end
+  end
+
   `YL_ASSERT(a_sof_outside_frame, rx_valid_i && rx_word_i.sof |-> !in_frame_q, clk_i, rst_ni)
   `YL_ASSERT(
       a_eof_keep_contiguous,
@@ -832,10 +1031,15 @@ module yl_rx_parse
   `YL_ASSERT(a_claim_decides, claim |-> decide, clk_i, rst_ni)
   `YL_ASSERT_KNOWN(a_evt_valid_known, rx_evt_valid_o, clk_i, rst_ni)
   `YL_ASSERT_KNOWN(a_pay_valid_known, pay_valid_o, clk_i, rst_ni)
-  // Early header copy not built yet
-  assign rx_hdr_valid_o = 1'b0;
-  assign rx_hdr_o       = '0;
-
   `YL_ASSERT_KNOWN(a_drop_known, rx_drop_o, clk_i, rst_ni)
+  `YL_ASSERT_KNOWN(a_hdr_valid_known, {rx_hdr_valid_o, egr_resv_valid_o}, clk_i, rst_ni)
+  `YL_ASSERT(a_hdr_then_event, rx_evt_valid_o |-> hdr_open_q && !rx_hdr_valid_o, clk_i, rst_ni)
+  `YL_ASSERT(a_one_open_header, rx_hdr_valid_o |-> !hdr_open_q, clk_i, rst_ni)
+  `YL_ASSERT(a_early_predicts, decide && t_phase && !needs_walk |-> early_go_q == evt_go, clk_i,
+             rst_ni)
+  `YL_ASSERT(a_payload_reported,
+             new_evt |-> has_pay_q == (pay_started_q || emit_normal || emit_direct || emit_empty),
+             clk_i, rst_ni)
+  `YL_ASSERT(a_room_current, do_word |-> !egr_resv_valid_o && (resv_age_q >= 3'd2), clk_i, rst_ni)
 
 endmodule

@@ -63,7 +63,9 @@ interface host_if
 
   logic                            pay_valid;
   rx_pay_t                         pay;
-  logic                            egr_overflow;
+  len_t                            egr_room;
+  logic                            egr_resv_valid;
+  len_t                            egr_resv_len;
   rx_verdict_t                     verdict;
 
   tpl_wr_t                         tpl_wr;

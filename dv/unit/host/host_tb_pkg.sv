@@ -893,6 +893,7 @@ package host_tb_pkg;
     int unsigned verdict_due[$];
     bit verdict_good[$];
     int unsigned last_due = 0;
+    int unsigned refused = 0;
 
     function new(virtual host_if vif);
       this.vif = vif;
@@ -902,6 +903,17 @@ package host_tb_pkg;
       int beats;
       beats = (f.data.size() + 7) / 8;
       repeat (rnd(gap_min, gap_max)) @(negedge vif.clk);
+
+      // Reserve the whole frame a cycle ahead of its first beat, or drop it untouched
+      if (f.data.size() > vif.egr_room) begin
+        f.overflowed = 1;
+        refused++;
+        return;
+      end
+      vif.egr_resv_valid = 1'b1;
+      vif.egr_resv_len = len_t'(f.data.size());
+      @(negedge vif.clk);
+      vif.egr_resv_valid = 1'b0;
 
       // Schedule a verdict that comes lead cycles before the last beat
       if (f.lead >= 0) begin
@@ -998,30 +1010,13 @@ package host_tb_pkg;
         return;
       end
 
-      // Overflow flag of the beat pushed in the previous cycle
-      if (prev_beat && vif.egr_overflow && !current.overflowed) begin
-        if (prev_stored - prev_out < 256 && prev_open < 32) begin
-          fail($sformatf(
-               "egress overflow with %0d beats and %0d frames held",
-               prev_stored - prev_out,
-               prev_open
-               ));
-        end
-        current.overflowed = 1;
-        current.overflow_beat = current_beat - 1;
-        overflows++;
-        stored_beats--;
-        if (prev_first) begin
-          open_frames--;
-        end
-      end
       prev_beat = 0;
       prev_out  = out_beats;
       prev_open = open_frames;
 
       if (vif.pay_valid) begin
         if (vif.pay.first) begin
-          current = to_write.pop_front();
+          do current = to_write.pop_front(); while (current.overflowed && to_write.size() != 0);
           current_beat = 0;
         end
         current_beat++;

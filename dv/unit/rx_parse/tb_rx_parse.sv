@@ -19,21 +19,25 @@ module tb_rx_parse;
   yl_rx_parse #(
       .NumSessions(NUM_SESSIONS)
   ) dut (
-      .clk_i         (clk),
-      .rst_ni        (vif.rst_n),
-      .cfg_i         (vif.cfg),
-      .sess_cfg_i    (vif.sess_cfg),
-      .match_en_i    (vif.match_en),
-      .rx_valid_i    (vif.rx_valid),
-      .rx_word_i     (vif.rx_word),
-      .rx_hint_o     (vif.rx_hint),
-      .rx_evt_valid_o(vif.rx_evt_valid),
-      .rx_evt_o      (vif.rx_evt),
-      .pay_valid_o   (vif.pay_valid),
-      .pay_o         (vif.pay),
-      .egr_overflow_i(vif.egr_overflow),
-      .rx_frame_o    (vif.rx_frame),
-      .rx_drop_o     (vif.rx_drop)
+      .clk_i           (clk),
+      .rst_ni          (vif.rst_n),
+      .cfg_i           (vif.cfg),
+      .sess_cfg_i      (vif.sess_cfg),
+      .match_en_i      (vif.match_en),
+      .rx_valid_i      (vif.rx_valid),
+      .rx_word_i       (vif.rx_word),
+      .rx_hint_o       (vif.rx_hint),
+      .rx_hdr_valid_o  (vif.rx_hdr_valid),
+      .rx_hdr_o        (vif.rx_hdr),
+      .rx_evt_valid_o  (vif.rx_evt_valid),
+      .rx_evt_o        (vif.rx_evt),
+      .pay_valid_o     (vif.pay_valid),
+      .pay_o           (vif.pay),
+      .egr_room_i      (vif.egr_room),
+      .egr_resv_valid_o(vif.egr_resv_valid),
+      .egr_resv_len_o  (vif.egr_resv_len),
+      .rx_frame_o      (vif.rx_frame),
+      .rx_drop_o       (vif.rx_drop)
   );
 
   // Stop a hung run
@@ -74,6 +78,9 @@ module tb_rx_parse;
     $display("  %0d of %0d last beats in the second cycle after eof, event backlog up to %0d",
              sb.spills, sb.with_payload, max_backlog);
     $display("  %0d hints repeated ahead of queued events", sb.repeats);
+    $display("  %0d headers, %0d ahead of a direct event, %0d segments refused for room",
+             sb.headers, sb.early_headers, sb.refused);
+    $display("  %0d reserved segments cut ahead of their payload", sb.cut_empty);
   endfunction
 
   initial begin
@@ -103,7 +110,7 @@ module tb_rx_parse;
     vif.rst_n         = 1'b0;
     vif.rx_valid      = 1'b0;
     vif.rx_word       = '0;
-    vif.egr_overflow  = 1'b0;
+    vif.egr_room      = len_t'(2048);
     vif.cfg           = '0;
     vif.cfg.local_mac = gen.local_mac;
     vif.sess_cfg      = gen.sess;

@@ -79,8 +79,9 @@ package tb_rx_parse_pkg;
     bit     runt;
     bit     too_long;
     string  kind;
-    longint word_cycle          [$];
-    bit     egr_overflow_at_eof;
+    longint word_cycle[$];
+    int     word_room [$];
+    int     room;
 
     function int words();
       return (data.size() + 7) / 8;
@@ -131,6 +132,8 @@ package tb_rx_parse_pkg;
     int        ports_word;
     int        decide_word;
     bit        truncated;
+    int        hdr_word;
+    bit        cut_empty;
     rx_event_t evt;
     bytes_t    pay;
     int        pay_end_word;
@@ -533,6 +536,8 @@ package tb_rx_parse_pkg;
       bit do_ok;
       bit ip_ok;
       bit tcp_csum_ok;
+      bit fits;
+      bit has_pay;
       int p;
       int pay_end;
       longint unsigned sum;
@@ -608,15 +613,32 @@ package tb_rx_parse_pkg;
 
       if (!e.go) return e;
 
+      // Egress room as it stood in the cycle before the data offset word
+      e.hdr_word = (t + 15) / 8;
+      begin
+        int do_word = (t + 12) / 8;
+        int payload_len = tcp_len - 4 * data_offset;
+        fits = payload_len <= fr.word_room[do_word-1];
+        has_pay = fits && payload_len != 0;
+      end
+
       // Event fields
       p       = t + 4 * data_offset;
       pay_end = (pend < n) ? pend : n;
-      for (int i = p; i < pay_end; i++) e.pay.push_back(b[i]);
+      if (has_pay) begin
+        for (int i = p; i < pay_end; i++) e.pay.push_back(b[i]);
+      end
       if (e.pay.size() > 0) begin
         int last_byte = pay_end - 1;
         int s6 = p % 8;
         e.pay_end_word = last_byte / 8;
         e.spill = (last_byte % 8) >= s6 && p < 8 * e.pay_end_word + s6;
+      end else if (has_pay) begin
+        // Cut ahead of its payload, one placeholder byte in the cycle after eof
+        e.cut_empty = 1;
+        e.pay.push_back(8'h00);
+        e.pay_end_word = eof_word;
+        e.spill = 0;
       end
 
       e.evt             = '0;
@@ -624,7 +646,8 @@ package tb_rx_parse_pkg;
       e.evt.frame_ok    = !(fr.fcs_bad || fr.error || fr.runt || fr.too_long);
       e.evt.ip_ok       = ip_ok;
       e.evt.tcp_ok      = tcp_csum_ok && !e.truncated;
-      e.evt.has_payload = e.pay.size() > 0;
+      e.evt.egress_ok   = fits;
+      e.evt.has_payload = has_pay;
       e.evt.flags       = get8(b, t + 13);
       e.evt.seq         = get32(b, t + 4);
       e.evt.ack         = get32(b, t + 8);
@@ -677,6 +700,11 @@ package tb_rx_parse_pkg;
 
   typedef struct {
     longint cycle;
+    len_t   len;
+  } seen_resv_t;
+
+  typedef struct {
+    longint cycle;
     logic [NUM_RX_DROPS-1:0] drop;
   } seen_drop_t;
 
@@ -690,20 +718,27 @@ package tb_rx_parse_pkg;
       this.max_gap = max_gap;
     endfunction
 
+    // Egress room, mostly a whole segment and sometimes short
+    function int draw_room();
+      if (chance(75)) return 2048;
+      return chance(50) ? draw(0, 120) : draw(0, 1600);
+    endfunction
+
     task idle(int cycles);
       repeat (cycles) begin
         vif.rx_valid <= 1'b0;
-        vif.rx_word <= '0;
-        vif.egr_overflow <= chance(10);
+        vif.rx_word  <= '0;
+        vif.egr_room <= len_t'(draw_room());
         @(negedge vif.clk);
       end
     endtask
 
     task send(rx_frame fr, int gap);
       idle(gap);
+      fr.room = draw_room();
       for (int w = 0; w < fr.words(); w++) begin
         rx_word_t word = '0;
-        bit ovf = chance(10);
+        int room = chance(90) ? fr.room : draw_room();
         word.sof = (w == 0);
         word.eof = (w == fr.words() - 1);
         for (int i = 0; i < 8; i++) begin
@@ -713,16 +748,16 @@ package tb_rx_parse_pkg;
           end
         end
         if (word.eof) begin
-          word.fcs_bad           = fr.fcs_bad;
-          word.error             = fr.error;
-          word.runt              = fr.runt;
-          word.too_long          = fr.too_long;
-          fr.egr_overflow_at_eof = ovf;
+          word.fcs_bad  = fr.fcs_bad;
+          word.error    = fr.error;
+          word.runt     = fr.runt;
+          word.too_long = fr.too_long;
         end
-        vif.rx_valid     <= 1'b1;
-        vif.rx_word      <= word;
-        vif.egr_overflow <= ovf;
+        vif.rx_valid <= 1'b1;
+        vif.rx_word  <= word;
+        vif.egr_room <= len_t'(room);
         fr.word_cycle.push_back(vif.cycle);
+        fr.word_room.push_back(room);
         @(negedge vif.clk);
       end
       vif.rx_valid <= 1'b0;
@@ -734,6 +769,8 @@ package tb_rx_parse_pkg;
   class rx_monitor;
     virtual tb_rx_parse_if vif;
     seen_evt_t             evts         [$];
+    seen_evt_t             hdrs         [$];
+    seen_resv_t            resvs        [$];
     seen_pay_t             pays         [$];
     seen_hint_t            hints        [$];
     seen_drop_t            drops        [$];
@@ -746,6 +783,8 @@ package tb_rx_parse_pkg;
 
     function void clear();
       evts.delete();
+      hdrs.delete();
+      resvs.delete();
       pays.delete();
       hints.delete();
       drops.delete();
@@ -757,11 +796,13 @@ package tb_rx_parse_pkg;
         @(negedge vif.clk);
         if (!vif.rst_n) begin
           if (vif.rx_evt_valid || vif.pay_valid || vif.rx_hint.valid || vif.rx_frame
-              || vif.rx_drop != '0) begin
+              || vif.rx_drop != '0 || vif.rx_hdr_valid || vif.egr_resv_valid) begin
             reset_errors++;
           end
         end else begin
           if (vif.rx_evt_valid) evts.push_back('{vif.cycle, vif.rx_evt});
+          if (vif.rx_hdr_valid) hdrs.push_back('{vif.cycle, vif.rx_hdr});
+          if (vif.egr_resv_valid) resvs.push_back('{vif.cycle, vif.egr_resv_len});
           if (vif.pay_valid) pays.push_back('{vif.cycle, vif.pay});
           if (vif.rx_hint.valid) hints.push_back('{vif.cycle, vif.rx_hint});
           if (vif.rx_frame) frames.push_back(vif.cycle);
@@ -784,6 +825,10 @@ package tb_rx_parse_pkg;
     longint max_syn_delay;
     int repeats;
     int with_payload;
+    int headers;
+    int early_headers;
+    int refused;
+    int cut_empty;
     int drop_count[NUM_RX_DROPS];
 
     function new(ref_model model);
@@ -822,7 +867,6 @@ package tb_rx_parse_pkg;
     function void compare_event(int idx, rx_frame fr, frame_expect e, rx_event_t got);
       rx_event_t want = e.evt;
       bit bad;
-      want.egress_ok = !fr.egr_overflow_at_eof;
       bad = got.session != want.session || got.frame_ok != want.frame_ok
          || got.tcp_ok != want.tcp_ok || got.egress_ok != want.egress_ok
          || got.has_payload != want.has_payload || got.payload_len != want.payload_len;
@@ -848,6 +892,49 @@ package tb_rx_parse_pkg;
       end
     endfunction
 
+    // Headers alternate with events, each one cycle or more ahead, with the same fields
+    function void check_headers(rx_monitor mon);
+      if (mon.hdrs.size() != mon.evts.size()) begin
+        fail($sformatf("%0d headers for %0d events", mon.hdrs.size(), mon.evts.size()));
+      end
+      foreach (mon.evts[i]) begin
+        rx_event_t h;
+        rx_event_t ev;
+        if (i >= mon.hdrs.size()) break;
+        h  = mon.hdrs[i].evt;
+        ev = mon.evts[i].evt;
+        headers++;
+        if (mon.hdrs[i].cycle >= mon.evts[i].cycle) begin
+          fail($sformatf(
+               "header %0d in cycle %0d, its event in %0d", i, mon.hdrs[i].cycle, mon.evts[i].cycle
+               ));
+        end
+        if (i > 0 && mon.hdrs[i].cycle <= mon.evts[i-1].cycle) begin
+          fail($sformatf(
+               "header %0d in cycle %0d, the event ahead in %0d",
+               i,
+               mon.hdrs[i].cycle,
+               mon.evts[i-1].cycle
+               ));
+        end
+        h.frame_ok = ev.frame_ok;
+        h.ip_ok    = ev.ip_ok;
+        h.tcp_ok   = ev.tcp_ok;
+        if (h != ev) begin
+          fail($sformatf(
+               "header %0d differs from its event\n    hdr %s\n    evt %s",
+               i,
+               evt_text(
+                   h
+               ),
+               evt_text(
+                   ev
+               )
+               ));
+        end
+      end
+    endfunction
+
     // Check a finished phase, frames whose outputs have all drained
     function void check(rx_frame frames[$], rx_monitor mon);
       int ei = 0;
@@ -861,6 +948,9 @@ package tb_rx_parse_pkg;
       int hp = 0;
       bit own_hint_last;
 
+      int ri = 0;
+
+      check_headers(mon);
       foreach (mon.hints[i]) hint_at[mon.hints[i].cycle] = mon.hints[i].hint.session;
       foreach (mon.evts[i]) evt_at[mon.evts[i].cycle] = mon.evts[i].evt.session;
 
@@ -957,11 +1047,16 @@ package tb_rx_parse_pkg;
         compare_event(k, fr, e, mon.evts[ei].evt);
         begin
           longint got = mon.evts[ei].cycle;
-          longint earliest = (eof + 1 > prev_evt + 1) ? eof + 1 : prev_evt + 1;
+          longint earliest = (eof + 1 > prev_evt + 2) ? eof + 1 : prev_evt + 2;
+          longint latest = (eof + 2 > prev_evt + 3) ? eof + 2 : prev_evt + 3;
+          longint hdr_cycle = fr.word_cycle[e.hdr_word];
+          bit direct = !e.needs_walk && prev_evt < eof && own_hint_last
+                    && e.hdr_word < fr.words() - 1;
+          if (direct) earliest = eof + 1;
           if (e.needs_walk) begin
             longint decide_cycle = fr.word_cycle[e.decide_word];
             longint bound = ((decide_cycle + WalkBound > earliest) ? decide_cycle + WalkBound
-                                                                   : earliest) + 1;
+                                                                   : earliest) + 2;
             walked++;
             if (got < earliest || got > bound) begin
               fail($sformatf(
@@ -970,18 +1065,45 @@ package tb_rx_parse_pkg;
             end
             claimer_evt = got;
             if (got - eof > max_syn_delay) max_syn_delay = got - eof;
-          end else if (got < earliest || got > earliest + 1
-                       || (got != earliest && prev_evt <= eof && own_hint_last)) begin
+          end else if (got < earliest || got > latest || (direct && got != earliest)) begin
             fail($sformatf(
-                 "frame %0d (%s) event in cycle %0d, expected %0d (eof %0d)",
+                 "frame %0d (%s) event in cycle %0d, expected %0d to %0d (eof %0d)",
                  k,
                  fr.kind,
                  got,
                  earliest,
+                 direct ? earliest : latest,
                  eof
                  ));
           end
+
+          // A direct header comes in the cycle after the word with TCP header byte 15
+          if (direct && ei < mon.hdrs.size()) begin
+            longint want = ((hdr_cycle > prev_evt) ? hdr_cycle : prev_evt) + 1;
+            if (mon.hdrs[ei].cycle != want) begin
+              fail($sformatf(
+                   "frame %0d header in cycle %0d, expected %0d", k, mon.hdrs[ei].cycle, want));
+            end
+            early_headers++;
+          end
           prev_evt = got;
+        end
+
+        // Egress reservation, in the cycle after the decision
+        if (!e.evt.egress_ok) refused++;
+        if (e.evt.has_payload) begin
+          longint want = fr.word_cycle[e.decide_word] + 1;
+          if (ri >= mon.resvs.size() || mon.resvs[ri].cycle != want
+              || mon.resvs[ri].len != e.evt.payload_len) begin
+            fail($sformatf(
+                 "frame %0d reservation of %0d bytes in cycle %0d missing",
+                 k,
+                 e.evt.payload_len,
+                 want
+                 ));
+          end else begin
+            ri++;
+          end
         end
         ei++;
         events++;
@@ -1009,7 +1131,8 @@ package tb_rx_parse_pkg;
                  beat.session
                  ));
           end
-          for (int i = 0; i < count; i++) begin
+          if (e.cut_empty) cut_empty++;
+          for (int i = 0; i < count && !e.cut_empty; i++) begin
             if (beat.data[8*i+:8] != e.pay[off+i]) begin
               fail($sformatf(
                    "frame %0d byte %0d got %02h want %02h",
@@ -1035,6 +1158,7 @@ package tb_rx_parse_pkg;
       end
 
       if (ei != mon.evts.size()) fail($sformatf("%0d extra events", mon.evts.size() - ei));
+      if (ri != mon.resvs.size()) fail($sformatf("%0d extra reservations", mon.resvs.size() - ri));
       if (pi != mon.pays.size()) fail($sformatf("%0d extra payload beats", mon.pays.size() - pi));
       foreach (mon.hints[i]) begin
         longint at = mon.hints[i].cycle;
