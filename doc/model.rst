@@ -244,3 +244,142 @@ same sequence number.
 
 Event pipeline model
 --------------------
+
+``model/yl_tcp_pipe.m`` checks the event pipeline of ``yl_tcp_state`` cycle
+by cycle, as :doc:`tcp_state` describes it: the compare stage running on the
+header in every cycle until its event, the stale mark, late events, the
+write with the verdict bits, the usable window register with a send note in
+the compare cycle and in the write cycle, the injection picker with its
+hold and retry, the pending bits and the OPEN. An atomic reference applies
+every receive event at its write with the rule of :doc:`tcp_state` for send
+notes (a note in the compare cycle or the write cycle counts after the
+event) and decides by that rule alone in which cycle an event must be
+written.
+
+In every cycle the environment presents one of: a header, the event of the
+waiting header (alone, with a send note, or with the next header in the same
+cycle), an event without a header, or a free cycle with a send note, a
+grant, a commit, OPEN, CLOSE, ABORT, an RTO expiry or a TIME_WAIT expiry.
+
+Pipeline sizes
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Parameter
+     - Value
+   * - sessions
+     - 1
+   * - sequence space
+     - 2 bits (modulo 4), wrapping compare over half the space, ISS 3
+   * - peer window
+     - 0 or 1 byte
+   * - receive window
+     - 2
+   * - engine data
+     - one committed byte per connection
+   * - receive shapes
+     - ACK, data, RST (at ``rcv_nxt`` or one above), SYN-ACK in SYN_SENT,
+       ACK value ``snd_una`` to ``snd_una + 2``, a bad verdict on data only
+   * - commands and expiries
+     - at most one of CLOSE, ABORT, RTO and TIME_WAIT pending at a time,
+       beside the FIN note's own pending bit
+
+Pipeline properties
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Property
+     - Form
+   * - events written when the rules say
+     - an event is written in its own cycle exactly when its header came
+       earlier and neither a late event nor a write fell in the cycle before
+   * - compare result current
+     - at every write the fields the compare stage read equal the session
+       registers (an OPEN in the write cycle excepted)
+   * - pipeline equals reference
+     - session fields, owed requests, ``snd_nxt``, FIN sent and commit tail
+       equal the reference after every cycle
+   * - sequence variables ordered
+     - ``snd_una <= snd_nxt <=`` commit tail (plus one after the FIN)
+   * - usable window
+     - the window register equals ``snd_una + snd_wnd - snd_nxt`` in
+       ESTABLISHED and CLOSE_WAIT
+   * - no event lost
+     - an event follows its header, and a late event is never followed by an
+       event of the same session in the next cycle
+   * - injections
+     - an injected event retires only while its pending bit is set
+   * - no deadlock
+     - every state has a successor
+
+Pipeline results
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 14 20
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``model/yl_tcp_pipe.m`` as shipped
+     - 1,516,467
+     - 11,905,509
+     - 185 s
+     - no error
+   * - the same with the peer's FIN
+     - over 2,060,000
+     -
+     - stopped at 300 s
+     - no error until then
+
+The runs used the verifier's default threads on 8 cores shared with other
+builds at a load of 20 to 27. The shipped model took 185 s under
+``make model`` and 244 s in a standalone run, so an idle machine runs
+faster.
+
+What the pipeline model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model is cut to finish inside the limit, and the unit testbench covers
+what it leaves out:
+
+* A second session. The one session shares the pipeline with nothing, so the
+  round-robin picker and a compare of one session beside a write of another
+  are left to the testbench, which runs 2 to 32 sessions.
+* The peer's FIN, and with it CLOSE_WAIT, CLOSING, LAST_ACK, TIME_WAIT and
+  the TIME_WAIT restart.
+* More than one committed byte, and a FIN granted while data is outstanding
+  (the model holds the FIN until the byte is acknowledged, because a 2-bit
+  space cannot hold two outstanding numbers).
+* The ``snd_wl1``/``snd_wl2`` rule, duplicate ACKs, window scaling, MSS,
+  ``ack_sent``, probes and the speculative path.
+* Two commands or expiries pending at once, and their drain order.
+
+Pipeline counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+**Repeated SYN note beside the SYN-ACK write.** After an RTO the SYN was sent
+again, and its note fell in the write cycle of the SYN-ACK. The apply stage
+took the note's length off the usable window, but a repeated SYN does not
+move ``snd_nxt``, so the window register stayed one byte short. The apply
+stage now takes a SYN or FIN note off only when it moves ``snd_nxt``, which
+is when the note's sequence number has the low bit of ``snd_nxt``.
+
+* Stimulus: OPEN, send the SYN, RTO expiry, then the SYN-ACK (window 100)
+  with the repeated SYN note in its cycle. Commit 100 bytes.
+* Expected: ``data_req_o`` is set for the 100-byte segment. Directed test
+  ``syn_note_beside_synack``.
+
+The earlier two-session model of the pipeline found two faults, a SYN
+requested for a CLOSED session after CLOSE in SYN_SENT and a repeated SYN
+note lowering the window register by one more byte. Their tests are
+``close_in_syn_sent`` and ``syn_retransmit``.

@@ -299,9 +299,11 @@ session stops.
 
 A segment acknowledges the FIN when the FIN sent flag is set and its ACK
 value equals commit tail + 1, which is then ``snd_nxt``. The state change to
-FIN_WAIT_1 or LAST_ACK takes effect for every receive event that arrives
-after the FIN's commit point, even while the send note is still on its way
-through the event pipeline.
+FIN_WAIT_1 or LAST_ACK takes effect for every receive event that reads the
+session after the FIN's send note is applied, even while the note's own
+injected work is still waiting. An event whose compare falls in the cycle of
+the note is applied before the FIN (see `Requests that meet on one
+session`_).
 
 CLOSE in FIN_WAIT_1, FIN_WAIT_2, CLOSING, TIME_WAIT and LAST_ACK is accepted
 and has no effect. CLOSE and ABORT in CLOSED end with SLVERR. FIN_WAIT_2 has
@@ -379,8 +381,9 @@ values of the same cycle:
 An ACK > ``snd_nxt`` is never accepted. A speculative frame moves
 ``snd_nxt`` only at its commit point, so an ACK that covers a speculative
 frame still on the wire is refused, answered with an ACK and its segment
-dropped. The new ``snd_nxt`` is seen by events from the cycle after the
-send note is applied.
+dropped. The new ``snd_nxt`` is seen by events whose compare stage runs
+after the send note is applied, which is every event written from the second
+cycle after the note's cycle.
 
 A segment is a duplicate ACK (RFC 5681, section 2) when all of these hold:
 data is outstanding (``snd_una`` != ``snd_nxt``), it has no payload, SYN and
@@ -567,7 +570,9 @@ Its expiry sends a window probe, a zero-length ACK with sequence
 carrying its current window (RFC 9293, section 3.8.6.1). Probes raise no
 event, do not count towards the retry limit and continue until the window
 opens or you abort the session. The probe timer stops when the condition
-ends.
+ends. An expiry is checked again when the event pipeline applies it, and no
+probe is sent unless nothing is outstanding, no FIN is sent, and the usable
+window is zero or cannot take the next unsent segment.
 
 The TIME_WAIT timer is set to the ``TIME_WAIT`` register value on entry to
 TIME_WAIT and when a repeated FIN arrives there. Its expiry moves the session
@@ -578,9 +583,18 @@ Requests that meet on one session
 
 Receive events of a cycle are applied before host commands, timer expiries
 and send notes of the same session that are waiting for a free cycle of the
-event pipeline. A host command or expiry takes effect after every receive
-event that entered the pipeline before it. Back-to-back events of one session
-give the same result as if each had been applied alone, in order.
+event pipeline. A receive event enters the pipeline with its header, and a
+host command or expiry takes effect after every receive event that entered
+before it, so a command that arrives between a header and its event waits
+for the event. Back-to-back events of one session give the same result as if
+each had been applied alone, in order.
+
+A send note of a session in the cycle of a receive event of that session, or
+in the cycle before it, is applied after the event. The event then sees
+``snd_nxt`` and the FIN sent flag as they were before the note. For an event
+that came without a header, or whose header was checked too late (see
+:doc:`tcp_state`), the two cycles are the event's cycle and the one after
+it.
 
 .. list-table::
    :header-rows: 1
@@ -608,6 +622,13 @@ give the same result as if each had been applied alone, in order.
        still holds
    * - ACK covering a speculative frame, and that frame's commit point
      - the ACK is refused, answered with an ACK and its segment dropped
+   * - ACK covering a frame, and that frame's send note in the cycle before
+     - the ACK is refused, answered with an ACK and its segment dropped
+   * - peer FIN, and the send note of the engine's FIN in the cycle before
+     - the peer FIN is applied first (ESTABLISHED to CLOSE_WAIT), and the
+       FIN then moves the session to LAST_ACK
+   * - ``CLS_SPEC`` send note without a commit of its frame in its cycle
+     - nothing changes
    * - CLOSE and the first or last beat of an order packet
      - the packet is taken and committed, and the FIN follows it
    * - CLOSE and ARM check

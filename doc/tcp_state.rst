@@ -2,12 +2,12 @@ Session state unit
 ==================
 
 ``yl_tcp_state`` keeps the TCP state of all 32 sessions in flops and applies
-the rules of :doc:`tcp` to them. It is built from three files:
-``yl_tcp_pkg`` (types), ``yl_tcp_event`` (the execute stage) and
-``yl_tcp_state`` (session registers, ports, pending work, published state).
-Each field has one writer, so requests that meet on one session in
-one cycle are settled by which value a reader sees, not by merging two
-writes.
+the rules of :doc:`tcp` to them. It is built from four files:
+``yl_tcp_pkg`` (types), ``yl_tcp_check`` (the compare stage),
+``yl_tcp_event`` (the apply stage) and ``yl_tcp_state`` (session registers,
+ports, pending work, published state). Each field has one writer, so
+requests that meet on one session in one cycle are settled by which value a
+reader sees, not by merging two writes.
 
 Ports
 -----
@@ -25,13 +25,19 @@ Ports
    * - ``cmd_i``
      - in
      - OPEN, CLOSE and ABORT from ``yl_host``
-   * - ``rx_hint_i``, ``rx_evt_valid_i``, ``rx_evt_i``
+   * - ``rx_hdr_valid_i``, ``rx_hdr_i``
      - in
-     - session of the next receive event, then the event itself
+     - early copy of the next receive event, verdict bits not final
+   * - ``rx_evt_valid_i``, ``rx_evt_i``
+     - in
+     - the receive event with its verdict bits
+   * - ``rx_hint_i``
+     - in
+     - not used, the header carries the session
    * - ``verdict_o``
      - out
-     - one verdict per event with payload, in order, the cycle after the
-       event
+     - one verdict per event with payload, in order, in the cycle after the
+       event is written
    * - ``ord_commit_i``, ``spec_commit_i``
      - in
      - commit tail updates
@@ -50,12 +56,17 @@ Ports
    * - ``data_req_o``, ``ctl_req_o``, ``ctl_kind_o``
      - out
      - requests towards ``yl_tx_sched``
+   * - ``rst_answer_o``, ``rst_seq_o``
+     - out
+     - the owed RST answers an unacceptable ACK in SYN_SENT, and its
+       sequence number (the segment's ACK value)
    * - ``ack_note_o``
      - out
-     - ``snd_una`` advanced, or third duplicate ACK
+     - ``snd_una`` advanced, third duplicate ACK, or (neither bit set) a
+       repeated FIN in TIME_WAIT
    * - ``kill_o``
      - out
-     - the session left ESTABLISHED or went to CLOSED
+     - the session went to CLOSED
    * - ``evt_o``
      - out
      - ESTABLISHED, PEER_CLOSED, CLOSED and RESET, at most one per cycle
@@ -71,8 +82,9 @@ Field ownership
      - Writer
      - Source
    * - state, CLOSE pending, ``snd_una``, ``snd_wnd``, ``snd_wl1``,
-       ``snd_wl2``, duplicate ACK count, ``rcv_nxt``, peer MSS, peer shift,
-       scaling flag
+       ``snd_wl2`` (the RST answer's sequence in SYN_SENT), duplicate ACK
+       count, ``rcv_nxt``, peer MSS, peer shift, scaling flag, RST answer
+       flag
      - event pipeline
      - receive events and injected work
    * - request toggles (RST, SYN, FIN, probe, ``ack_now``)
@@ -109,10 +121,15 @@ Event pipeline
 --------------
 
 The pipeline takes one event per cycle. An event is either a receive event or
-one piece of injected work. Receive events always have the slot. Timer
-expiries, CLOSE, ABORT and FIN send notes only set a pending bit of their
-session, and the pending logic injects them in cycles without a receive
-event.
+one piece of injected work. Receive events always have the write slot.
+Timer expiries, CLOSE, ABORT and FIN send notes only set a pending bit of
+their session, and the pending logic injects them in cycles without a
+receive event write.
+
+A receive event passes two stages. The compare stage reads the session and
+computes every subtract and compare the rules need. The apply stage makes
+the decisions of :doc:`tcp` from those results and the verdict bits and
+writes the session. Each stage holds at most one 32-bit add or compare.
 
 .. list-table::
    :header-rows: 1
@@ -121,51 +138,89 @@ event.
    * - Stage
      - Work
      - Reads and writes
-   * - Select
-     - The receive context follows ``rx_hint_i``. The injection picker takes
-       the next session round-robin from the pending bits, and within the
-       session the first kind in the order ABORT, retry limit, CLOSE, FIN
-       sent, TIME_WAIT, RTO, probe.
-     - reads the pending bits, the round-robin pointer and the session's
-       fields through a 32-way multiplexer, writes a context register
-   * - Execute
-     - Applies the event to the context in ``yl_tcp_event``. The compares, the
-       three usable window candidates and the ``rcv_nxt`` sum are computed in
-       parallel and selected at the end.
-     - reads the context and ``rx_evt_i``, writes the event pipeline fields,
-       the request toggles, the usable window and the registered outputs
-       (``verdict_o``, ``ack_note_o``, ``kill_o``, ``evt_o``)
+   * - Compare
+     - Runs on the header in every cycle from ``rx_hdr_valid_i`` until the
+       event arrives, so its result is never older than one cycle. Computes
+       ``seq - rcv_nxt`` and its window test, ``ack - snd_una``,
+       ``snd_nxt - ack``, the ``snd_wl1`` and ``snd_wl2`` tests, the
+       ``rcv_nxt`` sums and the three usable window candidates side by side.
+     - reads the session's fields, ``snd_nxt`` and FIN sent through a 32-way
+       multiplexer, writes the compare register ``check_q``
+   * - Apply
+     - Applies the event in ``yl_tcp_event``: the decision tree of
+       :doc:`tcp`, the verdict bits, and the window candidate less a send
+       note of the same cycle.
+     - reads ``check_q`` and the verdict bits of ``rx_evt_i``, writes the
+       event pipeline fields, the request toggles, the usable window and
+       the registered outputs
+   * - Inject
+     - Picks the next injection round-robin over sessions, then applies it
+       one cycle later in ``yl_tcp_event`` from its own context register.
+     - reads the pending bits and the session, writes the same fields as
+       the apply stage
 
-There are two context registers, one for receive events and one for
-injected work, so that a receive event never waits for a context load. Each
-context is reloaded in every cycle from the session registers of the session
-it holds.
+An event is written in the cycle it arrives when the compare stage ran on
+its header in the cycle before. Otherwise (no header, or a header checked
+too late) the event is late: it takes the compare stage in its own cycle
+and is written one cycle later. A late event holds the compare stage, so an
+event in the next cycle is late as well.
 
-Forwarding
-~~~~~~~~~~
+Bypass rules
+~~~~~~~~~~~~
 
-A context register is loaded at the same clock edge that writes the session
-registers, so it must take the values of that edge. Each field is forwarded
-from its single writer:
+The compare stage reads the session registers, which hold every write up to
+the previous edge. Writes of the cycle of the compare itself are handled as
+follows:
 
-* event pipeline fields from the execute stage result, when the execute stage
-  writes the same session,
-* ``snd_nxt`` and FIN sent from the send note (the note's sequence number
-  plus its length, or plus one for a first SYN or FIN),
-* every field from the OPEN initial values, when the session is opened.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
 
-Two back-to-back receive events of one session therefore see each other's
-result, and an injection that was displaced by a receive event sees the
-fields that event wrote. The execute stage reads ``snd_nxt`` as it was before
-a send note of the same cycle. An ACK is therefore checked against the
-sequence space as it was before a frame's commit point, which is the safe
-side of invariant 4.
+   * - Write in the compare cycle
+     - Handling
+   * - a receive event of the same session
+     - the result is marked stale and the header is checked again in the next
+       cycle. An event in that next cycle is late
+   * - injected work of the same session
+     - cannot happen. An injection is held while its session has a header
+       waiting, arriving, or a late event, and is not retired
+   * - OPEN of the same session
+     - the compare reads the OPEN initial values. An OPEN in the write cycle
+       wins and the event writes nothing
+   * - send note of the same session
+     - counted after the event, together with a note of the write cycle (see
+       below). The usable window candidates already take it off
+   * - commit
+     - none needed, the compare does not read the commit tail
 
-A picked injection is dropped when the OPEN of its session or an ACK that
-advances ``snd_una`` on its session falls on the same edge. An advancing ACK
-clears the pending RTO and retry limit bits of its session, because the
-timer was restarted by that ACK. A set of those bits in the same cycle loses
-to the ACK.
+A send note of the event's session in the compare cycle or in the write
+cycle counts after the event. The event sees ``snd_nxt`` and the FIN sent
+flag as they were before such a note, and the written usable window
+includes the note. For an event written in its own cycle these are the
+cycle before the event and the event's cycle. An ACK is therefore never
+checked against a frame that passed its commit point less than two cycles
+before, which is the safe side of invariant 4, and a FIN sent in those
+cycles does not move the state the event starts from. A FIN note does not
+change the state field itself. Its pending bit injects work that writes the
+state after the FIN (FIN_WAIT_1 or LAST_ACK).
+
+A picked injection is not retired when a receive event write, a held
+session or an OPEN of its session falls on its cycle. Displaced by a write,
+it is retried in the next cycle, and otherwise the picker chooses again
+among sessions that are not held. An advancing ACK clears the pending RTO
+and retry limit bits of its session, because the timer was restarted by that
+ACK. A set of those bits in the same cycle loses to the ACK.
+
+Header contract
+~~~~~~~~~~~~~~~
+
+``rx_hdr_valid_i`` must come for the next event at least one cycle before
+it, and no header may follow another before its event. A header may come in
+the cycle of the previous event. Every field but ``frame_ok``, ``ip_ok``,
+``tcp_ok`` and ``egress_ok`` must equal the event's, which the unit asserts.
+An event may also come with no header, and it is then late. Two events of
+one session in consecutive cycles are not allowed when the first was late,
+which the unit asserts.
 
 Receive timing
 ~~~~~~~~~~~~~~
@@ -181,25 +236,22 @@ Count the cycle in which the last FCS byte is on ``xgmii_rxd_i`` as cycle 0.
    * - 1
      - input register of ``yl_mac_rx``
    * - 2 to 3
-     - FCS and TCP checksum folded, verdict registered in ``yl_rx_parse``
+     - FCS and TCP checksum folded in ``yl_rx_parse``, header compared in
+       ``yl_tcp_state`` by cycle 3
    * - 4
-     - ``rx_evt_i`` valid, execute stage on the prefetched context
+     - ``rx_evt_i`` valid, apply stage writes the session
    * - 5
      - ``status_o`` and ``data_req_o`` show the new window
    * - 6
      - ``data_req`` in the request register of ``yl_tx_sched``
 
-``data_req_o`` is one compare of ``unsent_len_i`` against the registered
-usable window, so the execute stage holds the only 32-bit add on the path.
-The usable window is kept as a signed register. It is rewritten by the
-execute stage whenever an event runs, and lowered by the note length
-otherwise. A negative value means that the peer shrank its window and no
-segment fits.
-
-You must drive ``rx_hint_i`` for each receive event at least one cycle before
-the event, and no hint for a later frame may come before that event. The hint
-may come in the cycle of the previous event. The unit asserts that each
-event belongs to the hinted session.
+A late event moves cycles 5 and 6 to 6 and 7. ``data_req_o`` is one compare
+of ``unsent_len_i`` against the registered usable window. The usable window
+is kept as a signed register. It is rewritten by the apply stage for every
+receive event and otherwise by a send note that moves ``snd_nxt``, as
+``window + snd_nxt - (seq + length)``. A repeated SYN or FIN note sits one
+below ``snd_nxt``, so this leaves both unchanged. A negative value means that
+the peer shrank its window and no segment fits.
 
 Published state and requests
 ----------------------------
@@ -217,7 +269,9 @@ cycle n is visible in the requests in cycle n + 1.
    * - Kind
      - Requested while
    * - RST
-     - the RST toggle is owed, in any state
+     - the RST toggle is owed, in any state (raised by ABORT or the retry
+       limit in a synchronized state, and by an unacceptable ACK in
+       SYN_SENT)
    * - SYN
      - SYN_SENT and the SYN toggle is owed (set by OPEN and by an RTO after the
        SYN went out)
@@ -234,92 +288,47 @@ cycle n is visible in the requests in cycle n + 1.
 ``ctl_kind_o`` gives the first of RST, SYN, FIN, PROBE and ACK that is
 requested. The scheduler must place the sequence numbers as :doc:`tcp` gives
 them: SYN at ``snd_una``, FIN at the commit tail, probe at ``snd_una - 1``,
-RST and ACK at ``snd_nxt``. A repeated SYN or FIN note carries a sequence
-number below ``snd_nxt`` and does not move it.
+ACK at ``snd_nxt``, and RST at ``snd_nxt``, or at ``rst_seq_o`` without the
+ACK flag while ``rst_answer_o`` is set. An answer still owed when the
+SYN-ACK is accepted is withdrawn.
 
-The send note of a speculative frame must arrive in the same cycle as its
-``spec_commit_i``, so that ``snd_nxt`` and the commit tail move together.
-``kill_o`` is raised for every exit to CLOSED (an accepted RST, ABORT, the
-retry limit or the end of the closing handshake). The move from ESTABLISHED
+In CLOSED the only request that can be raised is RST, so ``ctl_req_o`` of a
+CLOSED session is set exactly while its RST waits to be sent. The host must
+not issue OPEN while it is set.
+
+A ``CLS_SPEC`` send note counts only in the cycle of a ``spec_commit_i`` of
+the same session, so that ``snd_nxt`` and the commit tail move together. A
+``CLS_SPEC`` note alone changes nothing, including ``ack_sent``. A FIN is
+requested only while ``spec_busy_i`` is clear, so it waits for a speculative
+frame to pass its commit point. ``kill_o`` is raised for every exit to
+CLOSED (an accepted RST, ABORT, the retry limit, the end of the closing
+handshake, TIME_WAIT expiry, CLOSE in SYN_SENT). The move from ESTABLISHED
 to CLOSE_WAIT raises no kill, because the session can still send.
+
+A probe expiry checks the probe condition again when it is applied: the
+session is in ESTABLISHED or CLOSE_WAIT with nothing outstanding and no FIN
+sent, and the usable window is zero or negative, or the next unsent segment
+does not fit it. Otherwise the expiry is dropped.
 
 Pipeline model
 --------------
 
-``model/yl_tcp_pipe.m`` is a Murphi model of the pipeline, cycle by cycle,
-at two sessions with sequence numbers modulo 6 and the same wrapping compare
-as the RTL. It holds the session registers, both context registers with only
-the forwarding described above, the pending bits, the round-robin picker,
-the usable window register, and an atomic reference that applies every
-retired event to its own copy of the fields in retirement order. In any
-cycle the environment presents a receive event of any of 74 shapes together
-with the next hint and a send note or commit, or else one of: send note,
-commit, grant, order packet start, OPEN, CLOSE, ABORT and the four timer
-expiries. Receive events come at most two cycles in a row. Run it with
-``make model``.
-
-The model checks these properties:
-
-* the context read by the execute stage equals the reference fields, each
-  context register equals the session registers of its session, and the
-  session registers equal the reference after every cycle,
-* ``snd_una <= snd_nxt <= commit tail`` (plus one after a FIN),
-* no ACK beyond ``snd_nxt`` advances ``snd_una``,
-* the usable window register equals ``snd_una + snd_wnd - snd_nxt``,
-* an injected event retires only while its pending bit is set,
-* no FIN is granted while an order packet is open, and no commit follows a
-  FIN,
-* from every state a state without pending work can be reached.
-
-The model does not yet finish within five minutes. In 300 s it explores
-about 0.9 million states, all without a violation, and the search is then
-stopped by the time limit, so the result is a partial breadth-first search
-from reset. It is already cut down as follows, and the unit testbench covers
-what it leaves out:
-
-* the ``snd_wl1``/``snd_wl2`` window rule (every acceptable ACK takes the
-  window), the duplicate ACK count, window scaling, MSS and the verdict
-  bits,
-* windows above one byte, more than one outstanding or unsent byte, more
-  than two committed bytes per connection and more than one byte of peer
-  data,
-* receive events on session 1 other than the SYN-ACK and an exact RST, and
-  order packets, retry limit, probe and TIME_WAIT expiries on session 1,
-* a second expiry or command while one is pending on the same session (a
-  FIN note can still meet one), and expiries or commands that cannot act in
-  the current state,
-* the parity of the request toggles (each pair is reduced to its owed bit),
-* a bound on the wait of injected work (the model proves only that pending
-  work can always drain).
-
-The model found these faults in the plan, and each is now a directed test:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 30 20
-
-   * - Fault
-     - Fix
-     - Test
-   * - A CLOSE or ABORT in SYN_SENT left the SYN request owed, so a SYN was
-       granted for a CLOSED session.
-     - SYN is requested only in SYN_SENT.
-     - ``close_in_syn_sent``
-   * - A repeated SYN note after an RTO lowered the usable window by one more
-       byte, because the window register was lowered by the note length.
-     - A SYN or FIN note moves ``snd_nxt`` only when its sequence number
-       equals ``snd_nxt``.
-     - ``syn_retransmit``
+The event pipeline is checked cycle by cycle by a Murphi model, described
+with its results and the faults it found in :doc:`model`.
 
 Verification
 ------------
 
 The unit testbench in ``dv/unit/tcp_state`` drives random streams of receive
-events, send notes, commits, speculative frames, commands and timer expiries
-on 2 to 32 sessions and compares every output with a transaction-level
-reference of :doc:`tcp`. Status, ``data_req_o`` and ``ctl_req_o`` are
-compared in every cycle of every session without pending work, and the
-outputs of a receive event must appear exactly one cycle after it.
+events (most with a header one or more cycles ahead, some with the next
+header in the cycle of the previous event, some without a header), send
+notes, commits, speculative frames, commands and timer expiries on 2 to 32
+sessions, and compares every output with a transaction-level reference of
+:doc:`tcp`. The reference applies the timing rules of this page: a note in
+the cycle before a fresh event counts after it, and a late event's outputs
+come one cycle later. Status, ``data_req_o`` and ``ctl_req_o`` are compared
+in every cycle of every session without pending work, and the outputs of a
+receive event must appear in exactly the cycle the rules give.
 
 .. list-table::
    :header-rows: 1
@@ -343,24 +352,48 @@ outputs of a receive event must appear exactly one cycle after it.
    * - ``ack_beyond_nxt``
      - ACK beyond ``snd_nxt`` refused, segment dropped
    * - ``cycle5_timing``
-     - window seen in the cycle after the ACK, back-to-back events
+     - window seen in the cycle after the ACK with the header one cycle
+       ahead, two cycles after an event without a header, four events of
+       one session each with its header in the cycle of the previous event,
+       a header 40 cycles ahead with a send note in between
    * - ``fin_hold``
      - CLOSE with an order packet open, FIN after the data
    * - ``abort``
      - ABORT sends one RST
+   * - ``syn_sent_answer``
+     - unacceptable ACK and SYN-ACK in SYN_SENT answered by an RST at the ACK
+       value, the session stays in SYN_SENT, an RST with a wrong ACK and an
+       ACK of the SYN alone dropped, the answer withdrawn by the SYN-ACK, an
+       answer still owed after ABORT keeps ``ctl_req_o`` set in CLOSED
+   * - ``time_wait_fin``
+     - repeated FIN in TIME_WAIT acknowledged again with a TIME_WAIT restart
+       on ``ack_note_o``
+   * - ``probe_recheck``
+     - probe expiry with an open window, with a fitting segment, with data
+       outstanding, at zero window with data waiting, after the window
+       reopened
+   * - ``spec_hooks``
+     - ``CLS_SPEC`` note without a commit ignored, ACK of a speculative frame
+       before its commit point refused, FIN held by ``spec_busy_i``, note and
+       commit together move ``snd_nxt`` and the commit tail, the same ACK
+       accepted afterwards
+   * - ``note_before_event``
+     - data note in the cycle before an ACK that covers it, refused, and
+       accepted when sent again
+   * - ``kills``
+     - ``kill_o`` for an accepted RST, ABORT and the retry limit
    * - ``close_in_syn_sent``, ``syn_retransmit``
-     - the two model counterexamples above
+     - counterexamples of the pipeline model (see :doc:`model`)
 
 Limitations
 -----------
 
-The unit does not yet implement these rules of :doc:`tcp`:
+The RST answer in SYN_SENT is requested and published, but the scheduler
+still places every RST at ``snd_nxt`` and the frame builder sets the ACK
+flag on every RST. Until ``yl_tx_sched`` takes ``rst_seq_o`` while
+``rst_answer_o`` is set and the builder clears the ACK flag for it, the
+answer leaves with the wrong sequence number.
 
-* In SYN_SENT a segment with a wrong ACK value is dropped without the RST
-  answer, because no port carries the sequence number of that RST to the
-  scheduler.
-* A repeated FIN in TIME_WAIT is answered with an ACK, but no signal restarts
-  the TIME_WAIT timer in ``yl_rtx``.
-* A probe expiry requests a probe in ESTABLISHED and CLOSE_WAIT without
-  checking the probe condition again, which is left to the timer in
-  ``yl_rtx``.
+The TIME_WAIT restart is raised on ``ack_note_o`` (valid with ``advanced``
+and ``dup3`` clear), but ``yl_rtx`` does not yet restart its TIME_WAIT count
+on it.

@@ -1,4 +1,4 @@
-// TCP event execute stage
+// TCP event apply stage
 
 `include "yl_assert.svh"
 
@@ -6,87 +6,54 @@ module yl_tcp_event
   import yl_pkg::*;
   import yl_tcp_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic        [15:0] rcv_wnd_i,
-    input  logic        [ 3:0] rcv_wscale_i,
-    input  tcp_ctx_t           ctx_i,
-    input  logic               rx_valid_i,
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        rx_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The session was resolved by the caller
-    input  rx_event_t          rx_i,
+    input  rx_check_t   check_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               inj_valid_i,
-    input  inj_kind_e          inj_kind_i,
-    input  logic               note_same_i,
-    input  seq_t               note_seq_i,
-    input  len_t               note_advance_i,
-    output evt_result_t        result_o,
-    output seq_t               avail_o
+    input  logic        verdict_ok_i,
+    input  logic        inj_valid_i,
+    input  inj_kind_e   inj_kind_i,
+    input  tcp_ctx_t    inj_ctx_i,
+    input  logic        inj_probe_ok_i,
+    input  seq_t        note_advance_i,
+    output evt_result_t result_o,
+    output seq_t        avail_o
 );
 
+  // Context of the event
   evt_fields_t cur;
   tcp_state_e  state_in;
   logic        sync_in;
+  logic        una_eq_nxt;
+  logic        fin_sent;
 
-  assign cur      = ctx_i.fields;
-  assign state_in = effective_state(cur.state, ctx_i.fin_sent);
-  assign sync_in  = is_synchronized(state_in);
+  assign cur = rx_valid_i ? check_i.ctx.fields : inj_ctx_i.fields;
+  assign fin_sent = rx_valid_i ? check_i.ctx.fin_sent : inj_ctx_i.fin_sent;
+  assign state_in = effective_state(cur.state, fin_sent);
+  assign sync_in = is_synchronized(state_in);
+  assign una_eq_nxt = rx_valid_i ? check_i.una_eq_nxt : inj_ctx_i.fields.snd_una == inj_ctx_i.snd_nxt;
 
   // Decode the segment
-  logic        header_ok;
-  logic        has_data;
-  logic [31:0] seq_offset;
-  logic [31:0] seq_offset_scaled;
-  logic [ 3:0] rcv_shift;
-  logic        seq_exact;
-  logic        seq_in_window;
-  logic        seq_acceptable;
-  logic [31:0] wnd_scaled;
-  logic [31:0] wnd_syn;
-  logic        ack_of_syn;
-  logic        ack_above_una;
-  logic        ack_from_una;
-  logic        ack_beyond_nxt;
-  logic        wnd_newer;
-  seq_t        rcv_after;
-  logic        in_data_state;
+  logic has_data;
+  logic seq_acceptable;
+  logic ack_of_syn;
+  logic in_data_state;
 
-  assign header_ok = rx_i.frame_ok && rx_i.ip_ok && rx_i.tcp_ok && rx_i.egress_ok;
-  assign has_data = rx_i.has_payload;
-  assign seq_exact = rx_i.seq == cur.rcv_nxt;
-  assign seq_offset = rx_i.seq - cur.rcv_nxt;
-  assign rcv_shift = cur.wscale_ok ? rcv_wscale_i : 4'd0;
-
-  // The window test shifts the offset down instead of the window up, which is exact
-  assign seq_offset_scaled = seq_offset >> rcv_shift;
-  assign seq_in_window = seq_exact ||
-      (seq_offset_scaled[31:16] == '0 && seq_offset_scaled[15:0] < rcv_wnd_i);
-
-  assign seq_acceptable = (has_data || rx_i.flags.fin) ? seq_exact : seq_in_window;
-
-  assign wnd_scaled = {16'd0, rx_i.wnd} << cur.peer_wscale;
-  assign wnd_syn = {16'd0, rx_i.wnd};
-  assign ack_of_syn = rx_i.flags.ack && rx_i.ack == ctx_i.snd_nxt && ctx_i.snd_nxt != cur.snd_una;
-  assign ack_above_una = seq_lt(cur.snd_una, rx_i.ack);
-  assign ack_from_una = seq_le(cur.snd_una, rx_i.ack);
-  assign ack_beyond_nxt = seq_lt(ctx_i.snd_nxt, rx_i.ack);
-  assign wnd_newer = seq_lt(
-      cur.snd_wl1, rx_i.seq
-  ) || (cur.snd_wl1 == rx_i.seq && seq_le(
-      cur.snd_wl2, rx_i.ack
-  ));
-  assign rcv_after = rx_i.seq + seq_t'(rx_i.payload_len) + seq_t'(rx_i.flags.fin);
+  assign has_data = check_i.has_payload;
+  assign seq_acceptable = (has_data || check_i.flags.fin) ? check_i.seq_exact :
+      (check_i.seq_exact || check_i.seq_in_window);
+  assign ack_of_syn = check_i.flags.ack && check_i.ack_syn_ok && !una_eq_nxt;
   assign in_data_state  = state_in == TCP_ESTABLISHED || state_in == TCP_FIN_WAIT_1 ||
       state_in == TCP_FIN_WAIT_2;
 
   // Apply the event
   evt_result_t res;
   tcp_state_e  state_out;
-  seq_t        una_out;
-  logic        fin_acked;
   logic        reset_exit;
-  logic        syn_ack;
+  logic        fin_acked;
   logic        dup_candidate;
   logic        ack_update;
   logic        wnd_update;
@@ -96,10 +63,8 @@ module yl_tcp_event
     res.fields    = cur;
     res.evt_code  = EVT_ESTABLISHED;
     state_out     = state_in;
-    una_out       = cur.snd_una;
-    fin_acked     = 1'b0;
     reset_exit    = 1'b0;
-    syn_ack       = 1'b0;
+    fin_acked     = 1'b0;
     dup_candidate = 1'b0;
     ack_update    = 1'b0;
     wnd_update    = 1'b0;
@@ -108,65 +73,71 @@ module yl_tcp_event
       if (state_in == TCP_CLOSED) begin
         // late event of a closed session
       end else if (state_in == TCP_SYN_SENT) begin
-        if (!header_ok) begin
+        if (!verdict_ok_i) begin
           // dropped
-        end else if (rx_i.flags.rst) begin
+        end else if (check_i.flags.rst) begin
           reset_exit = ack_of_syn;
-        end else if (rx_i.flags.syn && ack_of_syn) begin
-          syn_ack = 1'b1;
-          ack_update = 1'b1;
+        end else if (check_i.flags.ack && !check_i.ack_syn_ok) begin
+          // Answer an unacceptable ACK with an RST at its value
+          res.raise.rst         = 1'b1;
+          res.fields.rst_answer = 1'b1;
+          res.fields.snd_wl2    = check_i.ack;
+        end else if (check_i.flags.syn && ack_of_syn) begin
           wnd_update = 1'b1;
+          ack_update = 1'b1;
           res.advanced = 1'b1;
-          una_out = rx_i.ack;
-          res.fields.snd_wnd = wnd_syn;
-          res.fields.snd_wl1 = rx_i.seq;
-          res.fields.snd_wl2 = rx_i.ack;
+          res.fields.snd_una = check_i.ack;
+          res.fields.snd_wnd = check_i.wnd_scaled;
+          res.fields.snd_wl1 = check_i.seq;
+          res.fields.snd_wl2 = check_i.ack;
           res.fields.dup_count = '0;
-          res.fields.rcv_nxt = rx_i.seq + 32'd1;
-          res.fields.peer_mss = rx_i.mss_valid ? rx_i.mss : DEFAULT_PEER_MSS;
-          res.fields.wscale_ok = rx_i.wscale_valid;
-          res.fields.peer_wscale   = !rx_i.wscale_valid ? 4'd0 :
-              (rx_i.wscale > MAX_WSCALE ? MAX_WSCALE : rx_i.wscale);
+          res.fields.rcv_nxt = check_i.rcv_syn;
+          res.fields.peer_mss = check_i.mss_valid ? check_i.mss : DEFAULT_PEER_MSS;
+          res.fields.wscale_ok = check_i.wscale_valid;
+          res.fields.peer_wscale = !check_i.wscale_valid ? 4'd0 :
+              (check_i.wscale > MAX_WSCALE ? MAX_WSCALE : check_i.wscale);
+          res.fields.rst_answer = 1'b0;
+          res.lower.rst = cur.rst_answer;
           state_out = TCP_ESTABLISHED;
           res.evt_valid = 1'b1;
           res.evt_code = EVT_ESTABLISHED;
         end
-      end else if (!header_ok) begin
+      end else if (!verdict_ok_i) begin
         res.raise.ack = 1'b1;
-      end else if (rx_i.flags.rst) begin
+      end else if (check_i.flags.rst) begin
         // Reset only on an exact match, challenge one inside the window
         if (state_in == TCP_TIME_WAIT) begin
           // dropped
-        end else if (seq_exact) begin
+        end else if (check_i.seq_exact) begin
           reset_exit = 1'b1;
         end else begin
-          res.raise.ack = seq_in_window;
+          res.raise.ack = check_i.seq_in_window;
         end
-      end else if (rx_i.flags.syn) begin
+      end else if (check_i.flags.syn) begin
         res.raise.ack = 1'b1;
-      end else if (!rx_i.flags.ack) begin
+      end else if (!check_i.flags.ack) begin
         // no ACK bit, drop
       end else if (!seq_acceptable) begin
         res.raise.ack = 1'b1;
-      end else if (ack_beyond_nxt) begin
+        res.wait_restart = state_in == TCP_TIME_WAIT && check_i.flags.fin;
+      end else if (check_i.ack_beyond_nxt) begin
         res.raise.ack = 1'b1;
       end else begin
         // Window and acknowledgment
-        if (ack_from_una) begin
-          if (wnd_newer) begin
+        if (check_i.ack_from_una) begin
+          if (check_i.wnd_newer) begin
             wnd_update         = 1'b1;
-            res.fields.snd_wnd = wnd_scaled;
-            res.fields.snd_wl1 = rx_i.seq;
-            res.fields.snd_wl2 = rx_i.ack;
+            res.fields.snd_wnd = check_i.wnd_scaled;
+            res.fields.snd_wl1 = check_i.seq;
+            res.fields.snd_wl2 = check_i.ack;
           end
-          if (ack_above_una) begin
+          if (check_i.ack_above_una) begin
             ack_update           = 1'b1;
             res.advanced         = 1'b1;
-            una_out              = rx_i.ack;
+            res.fields.snd_una   = check_i.ack;
             res.fields.dup_count = '0;
           end else begin
-            dup_candidate = !has_data && !rx_i.flags.fin && wnd_scaled == cur.snd_wnd &&
-                cur.snd_una != ctx_i.snd_nxt;
+            dup_candidate = !has_data && !check_i.flags.fin && check_i.wnd_same && !una_eq_nxt;
             if (dup_candidate && cur.dup_count != 2'd3) begin
               res.fields.dup_count = cur.dup_count + 2'd1;
               res.dup3             = cur.dup_count == 2'd2;
@@ -175,7 +146,7 @@ module yl_tcp_event
         end
 
         // Our FIN acknowledged
-        fin_acked = ctx_i.fin_sent && una_out == ctx_i.snd_nxt;
+        fin_acked = fin_sent && (ack_update ? check_i.ack_eq_nxt : una_eq_nxt);
         if (fin_acked) begin
           unique case (state_in)
             TCP_FIN_WAIT_1: state_out = TCP_FIN_WAIT_2;
@@ -196,7 +167,7 @@ module yl_tcp_event
         end
 
         // Peer FIN, already taken outside the data states
-        if (rx_i.flags.fin && in_data_state && state_out != TCP_CLOSED) begin
+        if (check_i.flags.fin && in_data_state && state_out != TCP_CLOSED) begin
           res.evt_valid = 1'b1;
           res.evt_code  = EVT_PEER_CLOSED;
           unique case (state_out)
@@ -206,8 +177,8 @@ module yl_tcp_event
           endcase
         end
 
-        if (in_data_state && state_out != TCP_CLOSED && (has_data || rx_i.flags.fin)) begin
-          res.fields.rcv_nxt = rcv_after;
+        if (in_data_state && state_out != TCP_CLOSED && (has_data || check_i.flags.fin)) begin
+          res.fields.rcv_nxt = check_i.rcv_after;
         end
       end
     end else if (inj_valid_i) begin
@@ -219,7 +190,8 @@ module yl_tcp_event
             res.evt_code  = EVT_CLOSED;
           end else if (state_in != TCP_CLOSED) begin
             res.raise.rst = sync_in;
-            reset_exit    = 1'b1;
+            if (sync_in) res.fields.rst_answer = 1'b0;
+            reset_exit = 1'b1;
           end
         end
         INJ_CLOSE: begin
@@ -240,11 +212,11 @@ module yl_tcp_event
         end
         INJ_RTO: begin
           res.fields.dup_count = '0;
-          res.raise.syn = state_in == TCP_SYN_SENT && ctx_i.snd_nxt != cur.snd_una;
-          res.raise.fin = ctx_i.fin_sent && (state_in == TCP_FIN_WAIT_1 ||
+          res.raise.syn = state_in == TCP_SYN_SENT && !una_eq_nxt;
+          res.raise.fin = fin_sent && (state_in == TCP_FIN_WAIT_1 ||
               state_in == TCP_CLOSING || state_in == TCP_LAST_ACK);
         end
-        INJ_PROBE: res.raise.probe = is_data_state(state_in);
+        INJ_PROBE: res.raise.probe = is_data_state(state_in) && inj_probe_ok_i;
         default:   ;
       endcase
     end
@@ -256,27 +228,22 @@ module yl_tcp_event
     end
 
     // Leave no speculative frame or open packet behind a close
-    res.kill = reset_exit || (state_in != TCP_CLOSED && state_out == TCP_CLOSED);
+    res.kill = state_in != TCP_CLOSED && state_out == TCP_CLOSED;
 
     if (state_out == TCP_CLOSED) res.fields.close_pending = 1'b0;
-    res.fields.state   = state_out;
-    res.fields.snd_una = una_out;
+    res.fields.state = state_out;
   end
 
   assign result_o = res;
 
-  // Available window candidates, computed beside the compares
-  seq_t nxt_base;
-  seq_t nxt_extra;
+  // Usable window, less a send note of this cycle
   seq_t avail_both;
   seq_t avail_ack;
   seq_t avail_keep;
 
-  assign nxt_base   = note_same_i ? note_seq_i : ctx_i.snd_nxt;
-  assign nxt_extra  = note_same_i ? seq_t'(note_advance_i) : '0;
-  assign avail_both = rx_i.ack + (syn_ack ? wnd_syn : wnd_scaled) - nxt_base - nxt_extra;
-  assign avail_ack  = rx_i.ack + cur.snd_wnd - nxt_base - nxt_extra;
-  assign avail_keep = cur.snd_una + cur.snd_wnd - nxt_base - nxt_extra;
+  assign avail_both = check_i.avail_both - note_advance_i;
+  assign avail_ack  = check_i.avail_ack - note_advance_i;
+  assign avail_keep = check_i.avail_keep - note_advance_i;
 
   always_comb begin
     if (wnd_update) avail_o = avail_both;
@@ -284,8 +251,8 @@ module yl_tcp_event
     else avail_o = avail_keep;
   end
 
-  `YL_ASSERT(a_ack_within_sent, rx_valid_i && ack_update |-> seq_le(rx_i.ack, ctx_i.snd_nxt),
-             clk_i, rst_ni)
+  `YL_ASSERT(a_ack_within_sent, rx_valid_i && ack_update |-> seq_le(
+                                check_i.ack, check_i.ctx.snd_nxt), clk_i, rst_ni)
   `YL_ASSERT(a_one_source, !(rx_valid_i && inj_valid_i), clk_i, rst_ni)
 
 endmodule

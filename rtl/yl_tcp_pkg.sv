@@ -33,6 +33,7 @@ package yl_tcp_pkg;
     logic [15:0] peer_mss;
     logic [3:0]  peer_wscale;
     logic        wscale_ok;
+    logic        rst_answer;
   } evt_fields_t;
 
   // What the execute stage reads of one session
@@ -41,6 +42,36 @@ package yl_tcp_pkg;
     seq_t        snd_nxt;
     logic        fin_sent;
   } tcp_ctx_t;
+
+  // Compare stage results for one receive event
+  typedef struct packed {
+    session_t    session;
+    tcp_ctx_t    ctx;
+    tcp_flags_t  flags;
+    logic        has_payload;
+    seq_t        seq;
+    seq_t        ack;
+    logic [31:0] wnd_scaled;
+    logic        mss_valid;
+    logic [15:0] mss;
+    logic        wscale_valid;
+    logic [3:0]  wscale;
+    logic        seq_exact;
+    logic        seq_in_window;
+    logic        ack_syn_ok;
+    logic        ack_above_una;
+    logic        ack_from_una;
+    logic        ack_beyond_nxt;
+    logic        ack_eq_nxt;
+    logic        una_eq_nxt;
+    logic        wnd_newer;
+    logic        wnd_same;
+    seq_t        rcv_after;
+    seq_t        rcv_syn;
+    seq_t        avail_both;
+    seq_t        avail_ack;
+    seq_t        avail_keep;
+  } rx_check_t;
 
   // Control frame requests, one toggle per kind
   typedef struct packed {
@@ -58,8 +89,10 @@ package yl_tcp_pkg;
     logic        kill;
     logic        evt_valid;
     evt_code_e   evt_code;
+    ctl_flags_t  lower;
     logic        advanced;
     logic        dup3;
+    logic        wait_restart;
     logic        accepted;
   } evt_result_t;
 

@@ -16,7 +16,10 @@ module yl_tcp_state
     /* verilator lint_on UNUSEDSIGNAL */
     input  sess_cfg_t                      sess_cfg_i    [NumSessions],
     input  cmd_t                           cmd_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The early header copy carries the session as well
     input  rx_hint_t                       rx_hint_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           rx_hdr_valid_i,
     input  rx_event_t                      rx_hdr_i,
     input  logic                           rx_evt_valid_i,
@@ -37,6 +40,8 @@ module yl_tcp_state
     output logic         [NumSessions-1:0] data_req_o,
     output logic         [NumSessions-1:0] ctl_req_o,
     output ctl_kind_e                      ctl_kind_o    [NumSessions],
+    output logic         [NumSessions-1:0] rst_answer_o,
+    output seq_t                           rst_seq_o     [NumSessions],
     output ack_note_t                      ack_note_o,
     output kill_t                          kill_o,
     output evt_t                           evt_o
@@ -95,7 +100,6 @@ module yl_tcp_state
   logic     note_data;
   logic     note_syn;
   logic     note_fin;
-  logic     note_first;
   logic     note_moves;
   logic     note_carries_ack;
   logic     note_ack_later;
@@ -104,17 +108,19 @@ module yl_tcp_state
   seq_t     note_avail;
 
   assign note_session = tx_note_i.session;
-  assign note_valid = tx_note_i.valid && !tx_note_i.aborted;
+  // A speculative note counts only beside the commit of its frame
+  assign note_valid = tx_note_i.valid && !tx_note_i.aborted && (tx_note_i.cls != CLS_SPEC ||
+      (spec_commit_i.valid && spec_commit_i.session == tx_note_i.session));
   assign note_data = note_valid && (tx_note_i.cls == CLS_DATA || tx_note_i.cls == CLS_SPEC);
   assign note_syn = note_valid && tx_note_i.cls == CLS_CTRL && tx_note_i.kind == CTL_SYN;
   assign note_fin = note_valid && tx_note_i.cls == CLS_CTRL && tx_note_i.kind == CTL_FIN;
 
-  // A repeated SYN or FIN carries a sequence number already counted in snd_nxt
-  assign note_first = tx_note_i.seq == snd_nxt_q[note_session];
-  assign note_moves = note_data || ((note_syn || note_fin) && note_first);
+  // A repeated SYN or FIN sits one below snd_nxt, so seq + 1 leaves it in place
+  assign note_moves = note_data || note_syn || note_fin;
   assign note_advance = note_data ? tx_note_i.len : len_t'(1);
   assign note_end = tx_note_i.seq + seq_t'(note_advance);
-  assign note_avail = avail_q[note_session] - seq_t'(note_advance);
+  assign note_avail = avail_q[note_session] + snd_nxt_q[note_session] - tx_note_i.seq -
+      seq_t'(note_advance);
 
   assign note_carries_ack = note_valid && !(tx_note_i.cls == CLS_CTRL &&
       (tx_note_i.kind == CTL_SYN || tx_note_i.kind == CTL_RST));
@@ -122,51 +128,195 @@ module yl_tcp_state
       ack_sent_q[note_session], tx_note_i.ack
   );
 
-  // Select the event of the execute stage
-  logic        exec_rx;
-  logic        exec_inj;
-  logic        exec_write;
-  session_t    exec_session;
-  tcp_ctx_t    exec_ctx;
-  logic        note_same;
-  evt_result_t exec_result;
-  seq_t        exec_avail;
+  // Receive window limits for the sequence check
+  logic [31:0] limit_plain_q;
+  logic [31:0] limit_scaled_q;
+  logic [ 3:0] rcv_shift;
 
-  session_t    rx_session_q;
-  session_t    rx_session_d;
-  tcp_ctx_t    rx_ctx_q;
-  tcp_ctx_t    rx_ctx_d;
-  logic        inj_valid_q;
-  logic        inj_valid_d;
-  session_t    inj_session_q;
-  session_t    inj_session_d;
-  inj_kind_e   inj_kind_q;
-  inj_kind_e   inj_kind_d;
-  tcp_ctx_t    inj_ctx_q;
-  tcp_ctx_t    inj_ctx_d;
+  assign rcv_shift = cfg_i.rcv_wscale > MAX_WSCALE ? MAX_WSCALE : cfg_i.rcv_wscale;
 
-  assign exec_rx      = rx_evt_valid_i;
-  assign exec_inj     = !rx_evt_valid_i && inj_valid_q;
-  assign exec_session = exec_rx ? rx_session_q : inj_session_q;
-  assign exec_ctx     = exec_rx ? rx_ctx_q : inj_ctx_q;
-  assign note_same    = note_moves && note_session == exec_session;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_plain_q  <= '0;
+      limit_scaled_q <= '0;
+    end else begin
+      limit_plain_q  <= {16'd0, cfg_i.rcv_wnd};
+      limit_scaled_q <= {16'd0, cfg_i.rcv_wnd} << rcv_shift;
+    end
+  end
+
+  // Pending header of the next receive event
+  logic      hdr_valid_q;
+  logic      hdr_valid_d;
+  rx_event_t hdr_q;
+  rx_event_t hdr_d;
+
+  always_comb begin
+    hdr_valid_d = hdr_valid_q && !rx_evt_valid_i;
+    hdr_d       = hdr_q;
+    if (rx_hdr_valid_i) begin
+      hdr_valid_d = 1'b1;
+      hdr_d       = rx_hdr_i;
+    end
+  end
+
+  // Registered compare results and the event they belong to
+  rx_check_t check_q;
+  rx_check_t check_d;
+  logic      pre_valid_q;
+  logic      pre_valid_d;
+  logic      late_valid_q;
+  logic      late_valid_d;
+  logic      late_ok_q;
+  logic      late_ok_d;
+
+  // Select the write of this cycle
+  logic      write_late;
+  logic      write_direct;
+  logic      rx_write;
+  logic      rx_verdict_ok;
+  logic      late_now;
+  session_t  write_session;
+
+  assign write_late = late_valid_q;
+  assign write_direct = rx_evt_valid_i && pre_valid_q;
+  assign rx_write = write_late || write_direct;
+  assign write_session = check_q.session;
+  assign rx_verdict_ok = write_late ? late_ok_q : (rx_evt_i.frame_ok && rx_evt_i.ip_ok &&
+                                                   rx_evt_i.tcp_ok && rx_evt_i.egress_ok);
+
+  // An event whose compare is not ready takes the compare stage now
+  assign late_now = rx_evt_valid_i && !pre_valid_q;
+
+  // Select the compare of this cycle
+  logic      check_valid;
+  logic      check_header;
+  rx_event_t check_source;
+  session_t  check_session;
+  logic      check_stale;
+  tcp_ctx_t  check_ctx;
+  logic      check_note_same;
+
+  always_comb begin
+    check_header = !late_now && (rx_hdr_valid_i || (hdr_valid_q && !rx_evt_valid_i));
+    check_valid  = late_now || check_header;
+    if (late_now) check_source = rx_evt_i;
+    else if (rx_hdr_valid_i) check_source = rx_hdr_i;
+    else check_source = hdr_q;
+    check_session = check_source.session;
+  end
+
+  // A write of the same session lands after this read, so the header is
+  // checked again in the next cycle
+  assign check_stale = rx_write && write_session == check_session;
+
+  always_comb begin
+    check_ctx.fields   = fields_q[check_session];
+    check_ctx.snd_nxt  = snd_nxt_q[check_session];
+    check_ctx.fin_sent = fin_sent_q[check_session];
+    if (open_hit[check_session]) begin
+      check_ctx.fields   = open_fields[check_session];
+      check_ctx.snd_nxt  = sess_cfg_i[check_session].iss;
+      check_ctx.fin_sent = 1'b0;
+    end
+  end
+
+  assign check_note_same = note_moves && note_session == check_session;
+
+  yl_tcp_check u_check (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rcv_limit_plain_i (limit_plain_q),
+      .rcv_limit_scaled_i(limit_scaled_q),
+      .ctx_i             (check_ctx),
+      .hdr_i             (check_source),
+      .note_same_i       (check_note_same),
+      .note_seq_i        (tx_note_i.seq),
+      .note_advance_i    (note_advance),
+      .check_o           (check_d)
+  );
+
+  assign pre_valid_d = check_header && !check_stale;
+  assign late_valid_d = late_now;
+  assign late_ok_d = rx_evt_i.frame_ok && rx_evt_i.ip_ok && rx_evt_i.tcp_ok && rx_evt_i.egress_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_valid_q  <= 1'b0;
+      hdr_q        <= '0;
+      pre_valid_q  <= 1'b0;
+      late_valid_q <= 1'b0;
+      late_ok_q    <= 1'b0;
+      check_q      <= '0;
+    end else begin
+      hdr_valid_q  <= hdr_valid_d;
+      hdr_q        <= hdr_d;
+      pre_valid_q  <= pre_valid_d;
+      late_valid_q <= late_valid_d;
+      late_ok_q    <= late_ok_d;
+      if (check_valid) check_q <= check_d;
+    end
+  end
+
+  // Hold back injected work of a session with a receive event on its way
+  logic [NumSessions-1:0] rx_busy;
+  logic                   inj_blocked;
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      rx_busy[s] = (hdr_valid_q && hdr_q.session == session_t'(s)) ||
+          (rx_hdr_valid_i && rx_hdr_i.session == session_t'(s)) ||
+          (late_now && rx_evt_i.session == session_t'(s)) ||
+          (late_valid_q && check_q.session == session_t'(s));
+    end
+  end
+
+  // Select the event of the apply stage
+  logic                          exec_inj;
+  logic                          exec_write;
+  logic                          exec_any;
+  session_t                      exec_session;
+  evt_result_t                   exec_result;
+  seq_t                          exec_avail;
+  logic                          exec_note_same;
+  seq_t                          exec_note_advance;
+  logic                          inj_probe_ok;
+
+  session_t                      inj_session_q;
+  session_t                      inj_session_d;
+  logic                          inj_valid_q;
+  logic                          inj_valid_d;
+  inj_kind_e                     inj_kind_q;
+  inj_kind_e                     inj_kind_d;
+  tcp_ctx_t                      inj_ctx_q;
+  tcp_ctx_t                      inj_ctx_d;
+  logic        [NumSessions-1:0] probe_cond;
+
+  assign inj_blocked = rx_busy[inj_session_q];
+  assign exec_inj = !rx_write && inj_valid_q && !inj_blocked;
+  assign exec_any = rx_write || exec_inj;
+  assign exec_session = rx_write ? write_session : inj_session_q;
 
   // An OPEN of the same session wins over the event
-  assign exec_write   = (exec_rx || exec_inj) && !open_hit[exec_session];
+  assign exec_write = exec_any && !open_hit[exec_session];
+
+  // A repeated SYN or FIN moves nothing, and it shares no low bit with snd_nxt
+  assign exec_note_same    = rx_write && note_session == write_session &&
+      (note_data || ((note_syn || note_fin) && tx_note_i.seq[0] == snd_nxt_q[note_session][0]));
+  assign exec_note_advance = exec_note_same ? seq_t'(note_advance) : '0;
+  assign inj_probe_ok = probe_cond[inj_session_q];
 
   yl_tcp_event u_event (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .rcv_wnd_i     (cfg_i.rcv_wnd),
-      .rcv_wscale_i  (cfg_i.rcv_wscale),
-      .ctx_i         (exec_ctx),
-      .rx_valid_i    (exec_rx),
-      .rx_i          (rx_evt_i),
+      .rx_valid_i    (rx_write),
+      .check_i       (check_q),
+      .verdict_ok_i  (rx_verdict_ok),
       .inj_valid_i   (exec_inj),
       .inj_kind_i    (inj_kind_q),
-      .note_same_i   (note_same),
-      .note_seq_i    (tx_note_i.seq),
-      .note_advance_i(note_advance),
+      .inj_ctx_i     (inj_ctx_q),
+      .inj_probe_ok_i(inj_probe_ok),
+      .note_advance_i(exec_note_advance),
       .result_o      (exec_result),
       .avail_o       (exec_avail)
   );
@@ -224,6 +374,7 @@ module yl_tcp_state
         if (exec_result.raise.fin) req_d[s].fin = !done_d[s].fin;
         if (exec_result.raise.probe) req_d[s].probe = !done_d[s].probe;
         if (exec_result.raise.ack) req_d[s].ack = !done_d[s].ack;
+        if (exec_result.lower.rst) req_d[s].rst = done_d[s].rst;
       end
 
       // Commit port
@@ -237,7 +388,7 @@ module yl_tcp_state
       // Available peer window
       avail_d[s] = avail_q[s];
       if (open_hit[s]) avail_d[s] = '0;
-      else if (exec_here) avail_d[s] = exec_avail;
+      else if (exec_here && rx_write) avail_d[s] = exec_avail;
       else if (note_here && note_moves) avail_d[s] = note_avail;
 
       eff_mss_d[s] = fields_d[s].peer_mss < sess_cfg_i[s].mss ?
@@ -301,7 +452,7 @@ module yl_tcp_state
     found_any     = 1'b0;
     any_session   = '0;
     for (int s = NumSessions - 1; s >= 0; s--) begin
-      pend_any[s] = |pend_live[s];
+      pend_any[s] = |pend_live[s] && !rx_busy[s];
       if (pend_any[s]) begin
         found_any   = 1'b1;
         any_session = session_t'(s);
@@ -319,48 +470,17 @@ module yl_tcp_state
     end
   end
 
-  // Load a context, forwarded from the writes of this edge
-  function automatic tcp_ctx_t load_ctx(
-      session_t sel, logic exec_wr, session_t exec_sess, evt_fields_t exec_fields, logic note_wr,
-      session_t note_sess, seq_t note_nxt, logic note_fin_set, evt_fields_t stored_fields,
-      seq_t stored_nxt, logic stored_fin);
-    tcp_ctx_t ctx;
-    ctx.fields   = (exec_wr && exec_sess == sel) ? exec_fields : stored_fields;
-    ctx.snd_nxt  = stored_nxt;
-    ctx.fin_sent = stored_fin;
-    if (note_wr && note_sess == sel) begin
-      ctx.snd_nxt  = note_nxt;
-      ctx.fin_sent = stored_fin || note_fin_set;
-    end
-    return ctx;
-  endfunction
-
+  // Load the injection context, forwarded from the writes of this edge
   always_comb begin
-    rx_session_d = rx_hint_i.valid ? rx_hint_i.session : rx_session_q;
-    rx_ctx_d = load_ctx(
-      rx_session_d,
-      exec_write,
-      exec_session,
-      exec_result.fields,
-      note_moves,
-      note_session,
-      note_end,
-      note_fin,
-      fields_q[rx_session_d],
-      snd_nxt_q[rx_session_d],
-      fin_sent_q[rx_session_d]
-    );
-    if (open_hit[rx_session_d]) begin
-      rx_ctx_d.fields   = open_fields[rx_session_d];
-      rx_ctx_d.snd_nxt  = sess_cfg_i[rx_session_d].iss;
-      rx_ctx_d.fin_sent = 1'b0;
-    end
+    logic retry;
 
-    // Keep an injection that a receive event displaced
-    if (inj_valid_q && exec_rx) begin
+    // Retry an injection that a receive event displaced
+    retry = inj_valid_q && !exec_inj && !inj_blocked && !open_hit[inj_session_q] &&
+        !ack_discard[inj_session_q][inj_kind_q];
+    if (retry) begin
       inj_session_d = inj_session_q;
       inj_kind_d    = inj_kind_q;
-      inj_valid_d   = !open_hit[inj_session_q] && !ack_discard[inj_session_q][inj_kind_q];
+      inj_valid_d   = 1'b1;
       rr_d          = rr_q;
     end else begin
       inj_session_d = pick_session;
@@ -371,19 +491,27 @@ module yl_tcp_state
         rr_d = (int'(pick_session) + 1 >= NumSessions) ? '0 : pick_session + session_t'(1);
       end
     end
-    inj_ctx_d = load_ctx(
-      inj_session_d,
-      exec_write,
-      exec_session,
-      exec_result.fields,
-      note_moves,
-      note_session,
-      note_end,
-      note_fin,
-      fields_q[inj_session_d],
-      snd_nxt_q[inj_session_d],
-      fin_sent_q[inj_session_d]
-    );
+
+    inj_ctx_d.fields   = fields_q[inj_session_d];
+    inj_ctx_d.snd_nxt  = snd_nxt_q[inj_session_d];
+    inj_ctx_d.fin_sent = fin_sent_q[inj_session_d];
+    if (exec_write && exec_session == inj_session_d) inj_ctx_d.fields = exec_result.fields;
+    if (note_valid && note_session == inj_session_d) begin
+      if (note_moves) inj_ctx_d.snd_nxt = note_end;
+      if (note_fin) inj_ctx_d.fin_sent = 1'b1;
+    end
+  end
+
+  // Probe condition, checked again when the expiry is applied
+  for (genvar s = 0; s < NumSessions; s++) begin : g_probe
+    logic window_shut;
+    logic segment_short;
+
+    assign window_shut = avail_q[s][31] || avail_q[s] == '0;
+    assign segment_short = unsent_valid_i[s] && (avail_q[s][31] ||
+        (avail_q[s][30:16] == '0 && unsent_len_i[s] > avail_q[s][15:0]));
+    assign probe_cond[s] = fields_q[s].snd_una == snd_nxt_q[s] && !fin_sent_q[s] &&
+        (window_shut || segment_short);
   end
 
   // Session registers
@@ -420,16 +548,12 @@ module yl_tcp_state
   // Pipeline registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rx_session_q  <= '0;
-      rx_ctx_q      <= '0;
       inj_valid_q   <= 1'b0;
       inj_session_q <= '0;
       inj_kind_q    <= INJ_ABORT;
       inj_ctx_q     <= '0;
       rr_q          <= '0;
     end else begin
-      rx_session_q  <= rx_session_d;
-      rx_ctx_q      <= rx_ctx_d;
       inj_valid_q   <= inj_valid_d;
       inj_session_q <= inj_session_d;
       inj_kind_q    <= inj_kind_d;
@@ -451,11 +575,12 @@ module yl_tcp_state
       kill_q     <= '0;
       evt_q      <= '0;
     end else begin
-      verdict_q.valid <= exec_rx && rx_evt_i.has_payload;
-      verdict_q.good  <= exec_rx && exec_result.accepted && rx_evt_i.frame_ok &&
-          rx_evt_i.ip_ok && rx_evt_i.tcp_ok && rx_evt_i.egress_ok;
+      verdict_q.valid <= rx_write && check_q.has_payload;
+      verdict_q.good <= rx_write && exec_result.accepted && rx_verdict_ok;
 
-      ack_note_q.valid <= exec_write && (exec_result.advanced || exec_result.dup3);
+      // Neither bit set restarts the TIME_WAIT timer
+      ack_note_q.valid <= exec_write &&
+          (exec_result.advanced || exec_result.dup3 || exec_result.wait_restart);
       ack_note_q.session <= exec_session;
       ack_note_q.advanced <= exec_result.advanced;
       ack_note_q.dup3 <= exec_result.dup3;
@@ -517,6 +642,10 @@ module yl_tcp_state
           req_q[s].ack != done_q[s].ack);
 
     assign ctl_req_o[s] = rst_owed || syn_owed || fin_owed || probe_owed || ack_owed;
+
+    // The SYN_SENT answer keeps its sequence in snd_wl2, unused until the SYN-ACK
+    assign rst_answer_o[s] = fields_q[s].rst_answer;
+    assign rst_seq_o[s] = fields_q[s].snd_wl2;
     always_comb begin
       if (rst_owed) ctl_kind_o[s] = CTL_RST;
       else if (syn_owed) ctl_kind_o[s] = CTL_SYN;
@@ -525,11 +654,7 @@ module yl_tcp_state
       else ctl_kind_o[s] = CTL_ACK;
     end
 
-    // Early header copy not used yet
-  logic unused_hdr;
-  assign unused_hdr = ^{rx_hdr_valid_i, rx_hdr_i};
-
-  `YL_ASSERT(a_una_within_nxt,
+    `YL_ASSERT(a_una_within_nxt,
                fields_q[s].state != TCP_CLOSED |-> seq_le(fields_q[s].snd_una, snd_nxt_q[s]), clk_i,
                rst_ni)
     `YL_ASSERT(
@@ -543,8 +668,6 @@ module yl_tcp_state
                clk_i, rst_ni)
   end
 
-  `YL_ASSERT(a_hint_ahead_of_event, rx_evt_valid_i |-> rx_evt_i.session == rx_session_q, clk_i,
-             rst_ni)
   `YL_ASSERT(a_injected_work_pending, exec_inj |-> pend_q[inj_session_q][inj_kind_q], clk_i, rst_ni)
   `YL_ASSERT(a_ord_commit_in_order,
              ord_commit_i.valid |-> ord_commit_i.seq == tail_q[ord_commit_i.session], clk_i, rst_ni)
@@ -557,9 +680,19 @@ module yl_tcp_state
       clk_i, rst_ni)
   `YL_ASSERT(a_data_note_in_order, note_data |-> tx_note_i.seq == snd_nxt_q[note_session], clk_i,
              rst_ni)
+  `YL_ASSERT(a_header_alternates, rx_hdr_valid_i |-> !hdr_valid_q || rx_evt_valid_i, clk_i, rst_ni)
   `YL_ASSERT(
-      a_rx_context_current,
-      rx_ctx_q.fields == fields_q[rx_session_q] && rx_ctx_q.snd_nxt == snd_nxt_q[rx_session_q] && rx_ctx_q.fin_sent == fin_sent_q[rx_session_q],
+      a_event_matches_header,
+      rx_evt_valid_i && hdr_valid_q |-> rx_evt_i.session == hdr_q.session && rx_evt_i.flags == hdr_q.flags && rx_evt_i.seq == hdr_q.seq && rx_evt_i.ack == hdr_q.ack && rx_evt_i.wnd == hdr_q.wnd && rx_evt_i.payload_len == hdr_q.payload_len,
+      clk_i, rst_ni)
+  `YL_ASSERT_NEVER(a_late_event_collides,
+                   late_now && write_late && write_session == rx_evt_i.session, clk_i, rst_ni)
+  `YL_ASSERT(a_check_current,
+             rx_write |-> check_q.ctx.fields == fields_q[write_session] || open_hit[write_session],
+             clk_i, rst_ni)
+  `YL_ASSERT(
+      a_control_note_in_place,
+      note_syn || note_fin |-> tx_note_i.seq == snd_nxt_q[note_session] || tx_note_i.seq + seq_t'(1) == snd_nxt_q[note_session],
       clk_i, rst_ni)
   `YL_ASSERT(
       a_inj_context_current,

@@ -11,6 +11,8 @@ interface tcp_state_if;
   sess_cfg_t             sess_cfg     [NS];
   cmd_t                  cmd;
   rx_hint_t              rx_hint;
+  logic                  rx_hdr_valid;
+  rx_event_t             rx_hdr;
   logic                  rx_evt_valid;
   rx_event_t             rx_evt;
   rx_verdict_t           verdict;
@@ -26,6 +28,8 @@ interface tcp_state_if;
   logic         [NS-1:0] data_req;
   logic         [NS-1:0] ctl_req;
   ctl_kind_e             ctl_kind     [NS];
+  logic         [NS-1:0] rst_answer;
+  seq_t                  rst_seq      [NS];
   ack_note_t             ack_note;
   kill_t                 kill;
   evt_t                  evt;
@@ -42,6 +46,8 @@ module tb_tcp_state;
   typedef struct {
     cmd_t      cmd;
     rx_hint_t  hint;
+    logic      hdr_valid;
+    rx_event_t hdr;
     logic      rx_valid;
     rx_event_t rx;
     commit_t   ord_commit;
@@ -86,8 +92,8 @@ module tb_tcp_state;
       .sess_cfg_i    (ifc.sess_cfg),
       .cmd_i         (ifc.cmd),
       .rx_hint_i     (ifc.rx_hint),
-      .rx_hdr_valid_i(1'b0),
-      .rx_hdr_i      ('0),
+      .rx_hdr_valid_i(ifc.rx_hdr_valid),
+      .rx_hdr_i      (ifc.rx_hdr),
       .rx_evt_valid_i(ifc.rx_evt_valid),
       .rx_evt_i      (ifc.rx_evt),
       .verdict_o     (ifc.verdict),
@@ -103,6 +109,8 @@ module tb_tcp_state;
       .data_req_o    (ifc.data_req),
       .ctl_req_o     (ifc.ctl_req),
       .ctl_kind_o    (ifc.ctl_kind),
+      .rst_answer_o  (ifc.rst_answer),
+      .rst_seq_o     (ifc.rst_seq),
       .ack_note_o    (ifc.ack_note),
       .kill_o        (ifc.kill),
       .evt_o         (ifc.evt)
@@ -135,6 +143,12 @@ module tb_tcp_state;
     logic              owe_probe;
     logic              owe_ack;
     logic       [ 4:0] raised;
+    logic       [ 4:0] raised_next;
+    logic              rst_answer;
+    seq_t              rst_seq;
+    int                note_cycle;
+    seq_t              nxt_before;
+    logic              fin_before;
 
     function new();
       state          = TCP_CLOSED;
@@ -159,6 +173,12 @@ module tb_tcp_state;
       owe_probe      = 0;
       owe_ack        = 0;
       raised         = 0;
+      raised_next    = 0;
+      rst_answer     = 0;
+      rst_seq        = 0;
+      note_cycle     = -10;
+      nxt_before     = 0;
+      fin_before     = 0;
     endfunction
   endclass
 
@@ -173,6 +193,9 @@ module tb_tcp_state;
     int           count_challenge;
     int           count_refused;
     int           count_dup3;
+    int           count_rst_answer;
+    int           count_note_before;
+    int           count_wait_restart;
 
     function new();
       for (int i = 0; i < NS; i++) sess[i] = new();
@@ -248,7 +271,9 @@ module tb_tcp_state;
     endfunction
 
     // Apply one receive event, as of the cycle it is presented
-    function void rx(rx_event_t e, logic [15:0] rcv_wnd, logic [3:0] rcv_shift, int now);
+    // A send note in the cycle before a fresh event counts after it
+    function void rx(rx_event_t e, logic [15:0] rcv_wnd, logic [3:0] rcv_shift, int now,
+                     logic fresh);
       int                s;
       sess_model         m;
       tcp_state_e        st;
@@ -261,9 +286,22 @@ module tb_tcp_state;
       logic       [31:0] new_wnd;
       seq_t              distance;
       logic       [31:0] old_wnd;
+      seq_t              nxt;
+      logic              fin;
+      int                due;
       s               = int'(e.session);
       m               = sess[s];
-      st              = current(s);
+      nxt             = m.nxt;
+      fin             = m.fin_sent;
+      if (fresh && m.note_cycle == now - 1) begin
+        nxt = m.nxt_before;
+        fin = m.fin_before;
+        count_note_before++;
+      end
+      due             = fresh ? now + 1 : now + 2;
+      st              = m.state;
+      if (fin && st == TCP_ESTABLISHED) st = TCP_FIN_WAIT_1;
+      if (fin && st == TCP_CLOSE_WAIT) st = TCP_LAST_ACK;
       m.state         = st;
       all_ok          = e.frame_ok && e.ip_ok && e.tcp_ok && e.egress_ok;
       hdr_ok          = e.frame_ok && e.ip_ok && e.tcp_ok;
@@ -274,11 +312,17 @@ module tb_tcp_state;
         // nothing
       end else if (st == TCP_SYN_SENT) begin
         logic acks_syn;
-        acks_syn = e.flags.ack && m.nxt == m.una + 1 && e.ack == m.nxt;
+        acks_syn = e.flags.ack && nxt == m.una + 1 && e.ack == nxt;
         if (!all_ok) begin
           // dropped
         end else if (e.flags.rst) begin
-          if (acks_syn) reset_exit(s, now + 1, 1);
+          if (acks_syn) reset_exit(s, due, 1);
+        end else if (e.flags.ack && e.ack != m.una + 1) begin
+          // RFC 9293, section 3.10.7.3
+          owe(s, 0);
+          m.rst_answer = 1;
+          m.rst_seq    = e.ack;
+          count_rst_answer++;
         end else if (e.flags.syn && acks_syn) begin
           m.una        = e.ack;
           m.rcv        = e.seq + 1;
@@ -290,8 +334,10 @@ module tb_tcp_state;
           m.scaling    = e.wscale_valid;
           m.peer_shift = e.wscale_valid ? (e.wscale > 14 ? 4'd14 : e.wscale) : 4'd0;
           m.state      = TCP_ESTABLISHED;
-          push_evt(s, EVT_ESTABLISHED, now + 1, 1);
-          push_ack(s, 1, 0, now + 1);
+          if (m.rst_answer) m.owe_rst = 0;
+          m.rst_answer = 0;
+          push_evt(s, EVT_ESTABLISHED, due, 1);
+          push_ack(s, 1, 0, due);
         end
       end else begin
         logic receiving;
@@ -299,13 +345,13 @@ module tb_tcp_state;
         // Receive window test (RFC 9293, section 3.10.7.4)
         distance = e.seq - m.rcv;
         offset = longint'(distance);
-        window = longint'(rcv_wnd) << (m.scaling ? rcv_shift : 4'd0);
+        window = longint'(rcv_wnd) << (m.scaling ? (rcv_shift > 14 ? 4'd14 : rcv_shift) : 4'd0);
         if (!all_ok) begin
           owe(s, 4);
         end else if (e.flags.rst) begin
           if (st == TCP_TIME_WAIT) begin
             // RFC 1337
-          end else if (e.seq == m.rcv) reset_exit(s, now + 1, 1);
+          end else if (e.seq == m.rcv) reset_exit(s, due, 1);
           else if (offset < window) begin
             owe(s, 4);
             count_challenge++;
@@ -318,7 +364,11 @@ module tb_tcp_state;
         end else if ((e.has_payload || e.flags.fin) ? e.seq != m.rcv :
                      !(e.seq == m.rcv || offset < window)) begin
           owe(s, 4);
-        end else if (seq_before(m.nxt, e.ack)) begin
+          if (st == TCP_TIME_WAIT && e.flags.fin) begin
+            push_ack(s, 0, 0, due);
+            count_wait_restart++;
+          end
+        end else if (seq_before(nxt, e.ack)) begin
           owe(s, 4);
           count_refused++;
         end else begin
@@ -333,23 +383,23 @@ module tb_tcp_state;
             if (seq_before(m.una, e.ack)) begin
               m.una = e.ack;
               m.dup = 0;
-              push_ack(s, 1, 0, now + 1);
-            end else if (!e.has_payload && !e.flags.fin && new_wnd == old_wnd && m.una != m.nxt &&
+              push_ack(s, 1, 0, due);
+            end else if (!e.has_payload && !e.flags.fin && new_wnd == old_wnd && m.una != nxt &&
                          m.dup < 3) begin
               m.dup++;
               if (m.dup == 3) begin
-                push_ack(s, 0, 1, now + 1);
+                push_ack(s, 0, 1, due);
                 count_dup3++;
               end
             end
           end
-          if (m.fin_sent && m.una == m.nxt) begin
+          if (fin && m.una == nxt) begin
             if (m.state == TCP_FIN_WAIT_1) m.state = TCP_FIN_WAIT_2;
             else if (m.state == TCP_CLOSING) m.state = TCP_TIME_WAIT;
             else if (m.state == TCP_LAST_ACK) begin
               go_closed(s);
-              push_evt(s, EVT_CLOSED, now + 1, 1);
-              push_kill(s, now + 1, 1);
+              push_evt(s, EVT_CLOSED, due, 1);
+              push_kill(s, due, 1);
             end
           end
           if (e.has_payload && m.state != TCP_CLOSED) begin
@@ -361,7 +411,7 @@ module tb_tcp_state;
           fin_ok = 0;
           if (e.flags.fin && receiving) begin
             fin_ok = 1;
-            push_evt(s, EVT_PEER_CLOSED, now + 1, 1);
+            push_evt(s, EVT_PEER_CLOSED, due, 1);
             if (m.state == TCP_ESTABLISHED) m.state = TCP_CLOSE_WAIT;
             else if (m.state == TCP_FIN_WAIT_1) m.state = TCP_CLOSING;
             else m.state = TCP_TIME_WAIT;
@@ -371,15 +421,18 @@ module tb_tcp_state;
       end
       if (e.has_payload) begin
         exp_verdict_t v;
-        v.due  = now + 1;
+        v.due  = due;
         v.good = all_ok && data_ok;
         verdictq.push_back(v);
       end
     endfunction
 
     // Work that the unit takes through its pending bits
-    function void timer(int s, tmr_kind_e kind, int due);
+    function void timer(int s, tmr_kind_e kind, int due, logic unsent_valid, len_t unsent_len);
       tcp_state_e st;
+      seq_t       room;
+      logic       shut;
+      logic       short_segment;
       st = current(s);
       sess[s].state = st;
       case (kind)
@@ -397,7 +450,15 @@ module tb_tcp_state;
           if (sess[s].fin_sent && (st == TCP_FIN_WAIT_1 || st == TCP_CLOSING || st == TCP_LAST_ACK))
             owe(s, 2);
         end
-        default: if (st == TCP_ESTABLISHED || st == TCP_CLOSE_WAIT) owe(s, 3);
+        default: begin
+          // Probe only while nothing is outstanding and the window holds data back
+          room = sess[s].una + sess[s].wnd - sess[s].nxt;
+          shut = room[31] || room == 0;
+          short_segment = unsent_valid && (room[31] || seq_t'(unsent_len) > room);
+          if ((st == TCP_ESTABLISHED || st == TCP_CLOSE_WAIT) && sess[s].una == sess[s].nxt &&
+              !sess[s].fin_sent && (shut || short_segment))
+            owe(s, 3);
+        end
       endcase
     endfunction
 
@@ -411,7 +472,10 @@ module tb_tcp_state;
         push_evt(s, EVT_CLOSED, due, 0);
         return;
       end
-      if (st != TCP_SYN_SENT) owe(s, 0);
+      if (st != TCP_SYN_SENT) begin
+        owe(s, 0);
+        sess[s].rst_answer = 0;
+      end
       push_evt(s, EVT_RESET, due, 0);
     endfunction
 
@@ -428,20 +492,22 @@ module tb_tcp_state;
     endfunction
 
     // Send port
-    function void note(tx_note_t n);
+    function void note(tx_note_t n, logic spec_commit, int now);
       int        s;
       sess_model m;
       if (!n.valid || n.aborted) return;
+      if (n.cls == CLS_SPEC && !spec_commit) return;
       s = int'(n.session);
       m = sess[s];
+      if (m.note_cycle != now) begin
+        m.nxt_before = m.nxt;
+        m.fin_before = m.fin_sent;
+        m.note_cycle = now;
+      end
       if (n.cls == CLS_DATA || n.cls == CLS_SPEC) m.nxt = n.seq + seq_t'(n.len);
       if (n.cls == CLS_CTRL && (n.kind == CTL_SYN || n.kind == CTL_FIN) && n.seq == m.nxt)
         m.nxt = n.seq + 1;
-      if (n.cls == CLS_CTRL && n.kind == CTL_FIN) begin
-        m.fin_sent = 1;
-        if (m.state == TCP_ESTABLISHED) m.state = TCP_FIN_WAIT_1;
-        if (m.state == TCP_CLOSE_WAIT) m.state = TCP_LAST_ACK;
-      end
+      if (n.cls == CLS_CTRL && n.kind == CTL_FIN) m.fin_sent = 1;
       if (!(n.cls == CLS_CTRL && (n.kind == CTL_SYN || n.kind == CTL_RST))) begin
         if (!m.ack_sent_valid || seq_before(m.ack_sent, n.ack)) begin
           m.ack_sent       = n.ack;
@@ -481,7 +547,7 @@ module tb_tcp_state;
       if (m.owe_rst) kind = CTL_RST;
       else if (m.state == TCP_SYN_SENT && m.owe_syn) kind = CTL_SYN;
       else if (fin_now || (sync && m.owe_fin)) kind = CTL_FIN;
-      else if ((m.state == TCP_ESTABLISHED || m.state == TCP_CLOSE_WAIT) && m.owe_probe)
+      else if ((current(s) == TCP_ESTABLISHED || current(s) == TCP_CLOSE_WAIT) && m.owe_probe)
         kind = CTL_PROBE;
       else if (sync && (!m.ack_sent_valid || m.ack_sent != m.rcv || m.owe_ack)) kind = CTL_ACK;
       else return 0;
@@ -512,10 +578,14 @@ module tb_tcp_state;
     logic            spec_drop     [NS];
     logic     [15:0] peer_raw_wnd  [NS];
     session_t        hint_session;
+    logic            hdr_valid;
+    int              hdr_cycle;
+    rx_event_t       hdr;
     int              settle_cycles;
     int              count_notes;
     int              count_grants;
     int              count_opens;
+    int              count_late;
     int              now;
     int              mask_until    [NS];
 
@@ -523,6 +593,9 @@ module tb_tcp_state;
       this.model        = model;
       this.num_sessions = num_sessions;
       hint_session      = '0;
+      hdr_valid         = 0;
+      hdr_cycle         = 0;
+      hdr               = '0;
       settle_cycles     = 4 * num_sessions + 16;
       for (int s = 0; s < NS; s++) begin
         flight[s]       = '{valid: 0, due: 0, note: '0};
@@ -557,6 +630,12 @@ module tb_tcp_state;
 
     tcp_model            model;
     environment          env;
+
+    // Header and write timing of receive events
+    logic                hdr_pending;
+    int                  hdr_cycle;
+    int                  late_at          [int];
+    int                  write_at         [int];
 
     // Inputs held for the current cycle
     logic       [NS-1:0] cur_unsent_valid;
@@ -640,8 +719,9 @@ module tb_tcp_state;
       logic      [15:0] mss;
       string            where;
       where = $sformatf("session %0d", s);
-      if (vif.status[s].state != m.state)
-        fail($sformatf("%s state %s, expected %s", where, vif.status[s].state.name(), m.state.name()
+      if (vif.status[s].state != model.current(s))
+        fail($sformatf(
+             "%s state %s, expected %s", where, vif.status[s].state.name(), model.current(s).name()
              ));
       if (m.state == TCP_CLOSED) begin
         req = model.control_request(s, vif.spec_busy[s], vif.ing_open[s], kind);
@@ -691,6 +771,8 @@ module tb_tcp_state;
             in.rx.tcp_ok,
             in.rx.egress_ok
         );
+      if (in.hdr_valid)
+        $display("%0d hdr s%0d seq %h ack %h", cycle_count, in.hdr.session, in.hdr.seq, in.hdr.ack);
       if (in.note.valid)
         $display(
             "%0d note s%0d %s %s seq %h len %0d ack %h ab %b",
@@ -727,13 +809,40 @@ module tb_tcp_state;
     // Apply one cycle of inputs to the reference and drive them
     function void apply(ref cycle_in_t in);
       int now = cycle_count;
-      for (int s = 0; s < NS; s++) model.sess[s].raised = '0;
+      for (int s = 0; s < NS; s++) begin
+        model.sess[s].raised      = model.sess[s].raised_next;
+        model.sess[s].raised_next = '0;
+      end
 
       if (verbose) trace(in);
-      if (in.rx_valid) model.rx(in.rx, vif.cfg.rcv_wnd, vif.cfg.rcv_wscale, now);
+      if (in.rx_valid) begin
+        int   s = int'(in.rx.session);
+        logic fresh;
+
+        // Fresh when the header was checked in the cycle before, undisturbed
+        fresh = hdr_pending && hdr_cycle <= now - 1 && !late_at.exists(now - 1) &&
+            !(write_at.exists(now - 1) && write_at[now-1] == s);
+        if (late_at.exists(now - 1) && late_at[now-1] == s)
+          fail("event right behind a late event of the same session");
+        if (fresh) write_at[now] = s;
+        else begin
+          late_at[now]      = s;
+          write_at[now+1]   = s;
+          env.count_late++;
+          if (env.settle_until[s] < now + 2) env.settle_until[s] = now + 2;
+        end
+        hdr_pending = 0;
+        model.rx(in.rx, vif.cfg.rcv_wnd, vif.cfg.rcv_wscale, now, fresh);
+        if (!fresh) model.sess[s].raised_next = model.sess[s].raised;
+      end
+      if (in.hdr_valid) begin
+        if (hdr_pending) fail("second header before its event");
+        hdr_pending = 1;
+        hdr_cycle   = now;
+      end
       if (in.note.valid) begin
         env.mask_until[in.note.session] = now + 2;
-        model.note(in.note);
+        model.note(in.note, in.spec_commit.valid && in.spec_commit.session == in.note.session, now);
         if (in.note.cls == CLS_DATA && !in.note.aborted)
           void'(env.unsent[in.note.session].pop_front());
         if (in.note.cls == CLS_CTRL && in.note.kind == CTL_FIN) env.settle(int'(in.note.session));
@@ -746,7 +855,8 @@ module tb_tcp_state;
       if (in.spec_commit.valid)
         model.sess[in.spec_commit.session].tail = in.spec_commit.seq + seq_t'(in.spec_commit.len);
       if (in.tmr.valid) begin
-        model.timer(int'(in.tmr.session), in.tmr.kind, now + env.settle_cycles);
+        model.timer(int'(in.tmr.session), in.tmr.kind, now + env.settle_cycles, cur_unsent_valid[in.tmr.session],
+                    cur_unsent_len[in.tmr.session]);
         env.settle(int'(in.tmr.session));
       end
       if (in.cmd.valid) begin
@@ -771,6 +881,8 @@ module tb_tcp_state;
 
       vif.cmd          = in.cmd;
       vif.rx_hint      = in.hint;
+      vif.rx_hdr_valid = in.hdr_valid;
+      vif.rx_hdr       = in.hdr;
       vif.rx_evt_valid = in.rx_valid;
       vif.rx_evt       = in.rx;
       vif.ord_commit   = in.ord_commit;
@@ -799,6 +911,8 @@ module tb_tcp_state;
       cycle_in_t in;
       in.cmd         = '0;
       in.hint        = '0;
+      in.hdr_valid   = 0;
+      in.hdr         = '0;
       in.rx_valid    = 0;
       in.rx          = '0;
       in.ord_commit  = '0;
@@ -842,13 +956,37 @@ module tb_tcp_state;
     endfunction
 
     // Present a receive event, with its hint a cycle ahead when needed
-    task send_rx(rx_event_t e);
+    // Header copy, with verdict bits that must not matter yet
+    function rx_event_t header_of(rx_event_t e);
+      rx_event_t h = e;
+      h.frame_ok  = $urandom_range(0, 1);
+      h.ip_ok     = $urandom_range(0, 1);
+      h.tcp_ok    = $urandom_range(0, 1);
+      h.egress_ok = $urandom_range(0, 1);
+      return h;
+    endfunction
+
+    // Present a receive event with its header the given number of cycles ahead
+    task send_rx_ahead(rx_event_t e, int ahead);
       cycle_in_t in;
-      if (env.hint_session != e.session) begin
-        in = idle_in();
-        in.hint = '{valid: 1, session: e.session};
-        step(in);
-      end
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(e);
+      step(in);
+      if (ahead > 1) idle(ahead - 1);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = e;
+      step(in);
+    endtask
+
+    task send_rx(rx_event_t e);
+      send_rx_ahead(e, 1);
+    endtask
+
+    // Present a receive event without a header
+    task send_rx_alone(rx_event_t e);
+      cycle_in_t in;
       in = idle_in();
       in.rx_valid = 1;
       in.rx = e;
@@ -1061,19 +1199,34 @@ module tb_tcp_state;
         int s;
         int now = cycle_count + 1;
 
-        // Receive event for the hinted session
-        s = int'(env.hint_session);
-        if (s < n && env.settled(
-                s
-            ) && model.sess[s].state != TCP_CLOSED && $urandom_range(
-                0, 99
-            ) < 40) begin
-          in.rx_valid = 1;
-          in.rx = random_segment(s);
+        // Receive event for the pending header
+        if (env.hdr_valid && env.hdr_cycle < now && !(late_at.exists(now - 1) &&
+            late_at[now-1] == int'(env.hdr.session)) && $urandom_range(0, 99) < 40) begin
+          in.rx_valid   = 1;
+          in.rx         = env.hdr;
+          env.hdr_valid = 0;
         end
-        if ($urandom_range(0, 99) < 30) begin
+
+        // Next header, sometimes in the cycle of the previous event, or an event without one
+        if (!env.hdr_valid && $urandom_range(0, 99) < 30) begin
           last = $urandom_range(0, 2) == 0 ? last : $urandom_range(0, n - 1);
-          in.hint = '{valid: 1, session: session_t'(last)};
+          s = last;
+          if (env.settled(s) && model.sess[s].state != TCP_CLOSED &&
+              !(in.rx_valid && int'(in.rx.session) == s && $urandom_range(0, 3) != 0)) begin
+            rx_event_t e = random_segment(s);
+            if (!in.rx_valid && $urandom_range(0, 9) == 0) begin
+              if (!(late_at.exists(now - 1) && late_at[now-1] == s)) begin
+                in.rx_valid = 1;
+                in.rx       = e;
+              end
+            end else begin
+              env.hdr_valid = 1;
+              env.hdr_cycle = now;
+              env.hdr       = e;
+              in.hdr_valid  = 1;
+              in.hdr        = header_of(e);
+            end
+          end
         end
 
         // Commit points and notes
@@ -1178,6 +1331,8 @@ module tb_tcp_state;
         if (env.settled(
                 s
             ) && !in.cmd.valid && !(in.rx_valid && int'(in.rx.session) == s) &&
+                !(env.hdr_valid && int'(env.hdr.session) == s) &&
+                !(late_at.exists(now - 1) && late_at[now-1] == s) &&
                 !(in.note.valid && int'(in.note.session) == s) && !env.flight[s].valid &&
                 env.packet_end[s] < 0 && env.spec_end[s] < 0 &&
                 !(in.ord_commit.valid && int'(in.ord_commit.session) == s) &&
@@ -1238,6 +1393,13 @@ module tb_tcp_state;
 
     // Let every pending request and frame finish, then compare once more
     task drain();
+      if (env.hdr_valid) begin
+        cycle_in_t in = idle_in();
+        in.rx_valid   = 1;
+        in.rx         = env.hdr;
+        env.hdr_valid = 0;
+        step(in);
+      end
       for (int k = 0; k < NS; k++) begin
         if (env.packet_end[k] >= 0) begin
           env.packet_end[k] = -1;
@@ -1415,18 +1577,21 @@ module tb_tcp_state;
     task test_timing();
       int s = 7;
       cycle_in_t in;
+      rx_event_t e;
       int event_cycle;
-      $display("timing: ACK in cycle 4, window and data_req in cycle 5");
+      $display("timing: header in cycle 3, ACK in cycle 4, window and data_req in cycle 5");
       establish(s, 32'h0200_0000, 16'd0, 0, 0);
       commit(s, 500);
       idle(2);
       expect_true(!vif.data_req[s], "held by the zero window");
+      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd1000, 0);
       in = idle_in();
-      in.hint = '{valid: 1, session: session_t'(s)};
+      in.hdr_valid = 1;
+      in.hdr = header_of(e);
       step(in);
       in = idle_in();
       in.rx_valid = 1;
-      in.rx = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd1000, 0);
+      in.rx = e;
       step(in);
       event_cycle = cycle_count;
       @(negedge vif.clk);
@@ -1434,17 +1599,59 @@ module tb_tcp_state;
                   "window seen %0d cycle after the event", cycle_count + 1 - event_cycle));
       idle(1);
 
-      // Back-to-back events of one session
+      // Without a header the event takes one more cycle
+      $display("timing: event without a header, window in the second cycle");
+      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd0, 0);
+      send_rx_alone(e);
+      idle(1);
+      expect_true(vif.status[s].snd_wnd == 32'd1000, "not yet written one cycle after");
+      idle(1);
+      expect_true(vif.status[s].snd_wnd == 32'd0 && !vif.data_req[s], "written two cycles after");
+
+      // Events of one session with each header in the cycle of the previous event
+      $display("timing: back-to-back events, each header beside the previous event");
+      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd0, 0);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(e);
+      step(in);
+      for (int i = 0; i < 3; i++) begin
+        rx_event_t next;
+        next = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una,
+                       16'(2000 * (i + 1)), 0);
+        in = idle_in();
+        in.rx_valid = 1;
+        in.rx = e;
+        in.hdr_valid = 1;
+        in.hdr = header_of(next);
+        step(in);
+        idle(1);
+        e = next;
+      end
       in = idle_in();
       in.rx_valid = 1;
-      in.rx = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd0, 0);
+      in.rx = e;
       step(in);
-      in.rx = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd2000, 0);
+      idle(2);
+      expect_true(vif.status[s].snd_wnd == 32'd6000, "last of four events wins");
+
+      // Header far ahead of its event, with the state changed in between
+      $display("timing: header 40 cycles ahead, a send note in between");
+      commit(s, 100);
+      serve(s);
+      idle(1);
+      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd3000, 0);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(e);
       step(in);
-      in.rx = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd0, 0);
+      idle(39);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = e;
       step(in);
       idle(1);
-      expect_true(vif.status[s].snd_wnd == 32'd0, "last of three events wins");
+      expect_true(vif.status[s].snd_una == model.sess[s].nxt, "ACK of the newest data accepted");
     endtask
 
     // Counterexamples of the pipeline model
@@ -1524,6 +1731,257 @@ module tb_tcp_state;
     endtask
 
 
+    // Protocol rules added with the header pipeline
+    task test_syn_sent_answer();
+      int   s = 1;
+      seq_t iss;
+      $display("syn_sent_answer: an unacceptable ACK in SYN_SENT gets an RST at its value");
+      send_cmd(s, CMD_OPEN);
+      idle(1);
+      serve(s);
+      idle(1);
+      iss = vif.sess_cfg[s].iss;
+      send_rx(segment(s, flags_of(1, 0, 0, 0), 32'h1111_0000, iss + 100, 16'd500, 0));
+      idle(1);
+      expect_true(vif.status[s].state == TCP_SYN_SENT, "session stays in SYN_SENT");
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_RST, "RST answer requested");
+      expect_true(vif.rst_answer[s] && vif.rst_seq[s] == iss + 100, "RST at the ACK value");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "one RST answer");
+
+      // An RST with a wrong ACK is dropped without an answer
+      send_rx(segment(s, flags_of(1, 0, 0, 1), 32'h1111_0000, iss + 7, 16'd500, 0));
+      idle(1);
+      expect_true(!vif.ctl_req[s] && vif.status[s].state == TCP_SYN_SENT, "bad RST dropped");
+
+      // A pure ACK of the SYN is dropped, a SYN-ACK with a wrong ACK is answered
+      send_rx(segment(s, flags_of(1, 0, 0, 0), 32'h1111_0000, iss + 1, 16'd500, 0));
+      idle(1);
+      expect_true(!vif.ctl_req[s], "ACK of the SYN alone dropped");
+      send_rx(segment(s, flags_of(1, 1, 0, 0), 32'h1111_0000, iss + 2, 16'd500, 0));
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_RST && vif.rst_seq[s] == iss + 2,
+                  "SYN-ACK with a wrong ACK answered");
+
+      // The SYN-ACK accepted while the answer waits withdraws it
+      send_rx(segment(s, flags_of(1, 1, 0, 0), 32'h1111_0000, iss + 1, 16'd500, 0));
+      idle(1);
+      expect_true(vif.status[s].state == TCP_ESTABLISHED && !vif.rst_answer[s],
+                  "established, answer withdrawn");
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_ACK, "only the ACK is owed");
+      serve(s);
+      idle(1);
+
+      // ABORT in SYN_SENT keeps an answer owed, so OPEN must wait for it
+      s = 2;
+      send_cmd(s, CMD_OPEN);
+      idle(1);
+      serve(s);
+      idle(1);
+      iss = vif.sess_cfg[s].iss;
+      send_rx(segment(s, flags_of(1, 0, 0, 0), 32'h2222_0000, iss - 50, 16'd500, 0));
+      send_cmd(s, CMD_ABORT);
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].state == TCP_CLOSED && vif.ctl_req[s] && vif.ctl_kind[s] == CTL_RST,
+                  "closed with the answer still owed");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "OPEN allowed once the RST is out");
+    endtask
+
+    task test_time_wait_fin();
+      int s = 3;
+      $display("time_wait_fin: a repeated FIN in TIME_WAIT is acknowledged and restarts the timer");
+      establish(s, 32'h0500_0000, 16'd8000, 0, 0);
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      serve(s);
+      idle(env.settle_cycles);
+      send_rx(segment(s, flags_of(1, 0, 1, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0));
+      idle(1);
+      expect_true(vif.status[s].state == TCP_TIME_WAIT, "TIME_WAIT");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "FIN acknowledged");
+      send_rx(segment(s, flags_of(1, 0, 1, 0), model.sess[s].rcv - 1, model.sess[s].nxt, 16'd8000,
+                      0));
+      idle(1);
+      expect_true(vif.ack_note.valid && !vif.ack_note.advanced && !vif.ack_note.dup3,
+                  "TIME_WAIT restart raised");
+      expect_true(vif.status[s].state == TCP_TIME_WAIT, "still in TIME_WAIT");
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_ACK, "repeated FIN acknowledged again");
+      serve(s);
+      send_timer(s, TMR_TIME_WAIT);
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].state == TCP_CLOSED, "TIME_WAIT ends");
+    endtask
+
+    task test_probe_recheck();
+      int s = 4;
+      $display("probe_recheck: a probe expiry requests a probe only while the window holds data back");
+      establish(s, 32'h0600_0000, 16'd1000, 0, 0);
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(!vif.ctl_req[s], "no probe with an open window and nothing waiting");
+      commit(s, 400);
+      idle(1);
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(!vif.ctl_req[s], "no probe while the segment fits");
+      serve(s);
+      idle(1);
+      commit(s, 700);
+      idle(1);
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(!vif.ctl_req[s], "no probe while data is outstanding");
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd0, 0));
+      idle(1);
+      expect_true(!vif.data_req[s], "zero window");
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "probe at zero window with data");
+      serve(s);
+      idle(1);
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd900, 0));
+      idle(1);
+      expect_true(vif.data_req[s], "window reopened");
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE), "late probe expiry dropped");
+    endtask
+
+    task test_spec_hooks();
+      int        s = 5;
+      cycle_in_t in;
+      seq_t      nxt;
+      $display("spec_hooks: speculative note and commit, ACK of a frame before its commit point");
+      establish(s, 32'h0700_0000, 16'd8000, 0, 0);
+      nxt = vif.status[s].snd_nxt;
+
+      // A speculative note alone changes nothing
+      in = idle_in();
+      in.note = make_note(s, CLS_SPEC, CTL_ACK, nxt, 64, model.sess[s].rcv + 5);
+      step(in);
+      idle(1);
+      expect_true(vif.status[s].snd_nxt == nxt && !vif.ctl_req[s], "note without commit ignored");
+
+      // An ACK covering the frame on the wire is refused
+      cur_spec_busy[s] = 1;
+      idle(1);
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, nxt + 64, 16'd8000, 0));
+      idle(1);
+      expect_true(vif.status[s].snd_una == model.sess[s].una && vif.ctl_req[s] &&
+                  vif.ctl_kind[s] == CTL_ACK, "ACK beyond snd_nxt refused");
+      serve(s);
+
+      // CLOSE waits for the frame to pass its commit point
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].close_pending && !vif.ctl_req[s], "FIN held while the frame is out");
+
+      // Commit point: note and commit in one cycle
+      in = idle_in();
+      in.spec_commit = '{valid: 1, session: session_t'(s), seq: nxt, len: 64, sum: '0};
+      in.note = make_note(s, CLS_SPEC, CTL_ACK, nxt, 64, model.sess[s].rcv);
+      cur_spec_busy[s] = 0;
+      step(in);
+      idle(1);
+      expect_true(vif.status[s].snd_nxt == nxt + 64 && vif.status[s].commit_tail == nxt + 64,
+                  "snd_nxt and commit tail move together");
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN after the commit point");
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, nxt + 64, 16'd8000, 0));
+      idle(1);
+      expect_true(vif.status[s].snd_una == nxt + 64, "the same ACK accepted after the commit point");
+    endtask
+
+    task test_note_before_event();
+      int        s = 6;
+      cycle_in_t in;
+      rx_event_t e;
+      seq_t      nxt;
+      $display("note_before_event: a send note in the cycle before an event counts after it");
+      establish(s, 32'h0800_0000, 16'd8000, 0, 0);
+      commit(s, 200);
+      idle(1);
+      nxt = vif.status[s].snd_nxt;
+      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, nxt + 200, 16'd8000, 0);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(e);
+      in.note = make_note(s, CLS_DATA, CTL_ACK, nxt, 200, model.sess[s].rcv);
+      step(in);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = e;
+      step(in);
+      idle(1);
+      expect_true(vif.status[s].snd_una == nxt && vif.status[s].snd_nxt == nxt + 200,
+                  "ACK checked against snd_nxt before the note");
+      expect_true(model.count_refused == 1, "counted as refused");
+      send_rx(e);
+      idle(1);
+      expect_true(vif.status[s].snd_una == nxt + 200, "accepted two cycles after the note");
+    endtask
+
+    task test_kills();
+      int s;
+      $display("kills: every exit to CLOSED raises kill");
+      s = 8;
+      establish(s, 32'h0900_0000, 16'd8000, 0, 0);
+      send_rx(segment(s, flags_of(0, 0, 0, 1), model.sess[s].rcv, 0, 0, 0));
+      idle(2);
+      expect_true(vif.status[s].state == TCP_CLOSED, "RST accepted");
+      s = 9;
+      establish(s, 32'h0a00_0000, 16'd8000, 0, 0);
+      send_cmd(s, CMD_ABORT);
+      idle(env.settle_cycles);
+      serve(s);
+      s = 10;
+      establish(s, 32'h0b00_0000, 16'd8000, 0, 0);
+      commit(s, 100);
+      serve(s);
+      idle(1);
+      send_timer(s, TMR_RETRY_LIMIT);
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].state == TCP_CLOSED && vif.ctl_kind[s] == CTL_RST,
+                  "retry limit closes and sends RST");
+      serve(s);
+      idle(1);
+    endtask
+
+
+    // Counterexample of the restructured pipeline model
+    task test_syn_note_beside_synack();
+      int        s = 11;
+      cycle_in_t in;
+      rx_event_t e;
+      $display("syn_note_beside_synack: a repeated SYN note in the write cycle of the SYN-ACK");
+      send_cmd(s, CMD_OPEN);
+      idle(1);
+      serve(s);
+      send_timer(s, TMR_RTO);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_SYN, "SYN requested again");
+      e = segment(s, flags_of(1, 1, 0, 0), 32'h6666_0000, model.sess[s].nxt, 16'd100, 0);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(e);
+      step(in);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = e;
+      in.note = make_note(s, CLS_CTRL, CTL_SYN, vif.sess_cfg[s].iss, '0, '0);
+      step(in);
+      idle(1);
+      expect_true(vif.status[s].state == TCP_ESTABLISHED, "established");
+      commit(s, 100);
+      idle(1);
+      expect_true(vif.data_req[s], "all 100 bytes of the window are usable");
+    endtask
+
+
     string test_name;
     bit    verbose;
     int    seed;
@@ -1559,6 +2017,8 @@ module tb_tcp_state;
       cur_ing_open     = '0;
       vif.cmd          = '0;
       vif.rx_hint      = '0;
+      vif.rx_hdr_valid = 0;
+      vif.rx_hdr       = '0;
       vif.rx_evt_valid = 0;
       vif.rx_evt       = '0;
       vif.ord_commit   = '0;
@@ -1596,6 +2056,13 @@ module tb_tcp_state;
             "syn_retransmit": test_syn_retransmit();
             "fin_hold": test_fin_hold();
             "abort": test_abort();
+            "syn_sent_answer": test_syn_sent_answer();
+            "time_wait_fin": test_time_wait_fin();
+            "probe_recheck": test_probe_recheck();
+            "spec_hooks": test_spec_hooks();
+            "note_before_event": test_note_before_event();
+            "kills": test_kills();
+            "syn_note_beside_synack": test_syn_note_beside_synack();
             default: fail({"unknown test ", test_name});
           endcase
           $display("draining");
@@ -1608,6 +2075,9 @@ module tb_tcp_state;
                model.count_dup3);
       $display("grants %0d, notes %0d, opens %0d", env.count_grants, env.count_notes,
                env.count_opens);
+      $display("late events %0d, notes just before an event %0d, RST answers %0d, TIME_WAIT restarts %0d",
+               env.count_late, model.count_note_before, model.count_rst_answer,
+               model.count_wait_restart);
       $display("TEST PASSED");
       $finish;
 
