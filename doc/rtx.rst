@@ -193,6 +193,29 @@ You must admit a packet or an arm only when ``bank_free`` covers its whole
 length and ``rec_free`` is at least 1. The unit asserts that no commit arrives
 with ``rec_free`` at zero.
 
+Speculative frames
+------------------
+
+A speculative frame is captured into its session's bank while it is sent, and
+becomes a segment only at its commit point. ``spec_commit_i`` then pushes its
+record, which is written in the next cycle with ``sent`` advanced at the same
+time because the frame is already on the wire. ``bank_free_o`` and
+``rec_free_o`` show it from the next cycle, as they show an ordinary commit.
+
+A frame that is withdrawn, aborted, or discarded with its killed session gets
+no ``spec_commit_i``. Its captured bytes lie past the commit tail, in space
+that ``bank_free_o`` already counts as free, and the next writer of the
+session overwrites them. No record, ring index, tail offset or free-space
+count changes. The unit ignores ``tx_note_i`` of class ``CLS_SPEC``, with or
+without a ``spec_commit_i`` in its cycle, because the record comes from
+``spec_commit_i`` alone.
+
+The arm check refuses an ARM with ``REFUSE_ROOM`` unless, in its check cycle,
+``bank_free_o[s]`` is at least the template payload length and
+``rec_free_o[s]`` is at least 1. No margin for the capture writer is needed.
+``bank_free_o`` counts up to a line boundary, so the last capture line, which
+is written whole, stays clear of every unacknowledged byte.
+
 Published outputs
 -----------------
 
@@ -293,6 +316,17 @@ follows at least 4 cycles after a pop. An offer is withdrawn when the session
 is opened or leaves the synchronized states, and a pop in the cycle after a
 withdrawal is ignored.
 
+A speculative frame is a record from the cycle after its commit point. An
+RTO that fires while the session's speculative frame is on the wire, or in the
+cycle of its commit point, resends the segments that were outstanding before
+the frame. Its walk starts in the cycle after the expiry when no other walk is
+running, so the record that the commit point pushes during the walk lies past
+the walk's end and is not offered. The expiry reloaded the timer with the
+doubled timeout, and the next expiry resends the frame, as it was captured, if
+it is still unacknowledged. A walk that waits behind the walk of another
+session takes the records as they stand when it starts, which can include a
+frame committed after the expiry.
+
 ``rtx_busy_o[s]`` is high from the cycle after the expiry or duplicate ACK
 until the walk has ended and ``tx_note_i`` of class ``CLS_RTX`` has reported
 the last frame it handed out. Reclaim skips the session while the bit is
@@ -349,6 +383,11 @@ predicted by the reference timers, and every predicted one must appear within
      - go-back after a partial ACK with the bytes reread, reclaim held during
        a retransmission, backoff to the retry limit, fast retransmit,
        probes until the window opens, TIME_WAIT, SYN_SENT
+   * - ``spec``
+     - an aborted capture and a lone ``CLS_SPEC`` note that change nothing, an
+       RTO while a 256-byte frame is captured with its record pushed during the
+       go-back, the next RTO resending the frame, an RTO in the cycle of the
+       commit point
    * - ``timers_random_*``
      - the random mix with ticks, windows that force probes, duplicate ACKs,
        a reference timer per session and a check of every retransmitted

@@ -62,6 +62,11 @@ module yl_host_ingress
     logic     cut;
   } meta_t;
 
+  localparam int unsigned OpenW = 3;
+
+  typedef logic signed [LEN_W+2:0] margin_t;
+  typedef logic signed [RECORD_W+1:0] rec_margin_t;
+
   // Byte count of a keep that is contiguous from lane 0
   function automatic logic [3:0] keep_bytes(logic [7:0] keep);
     logic [3:0] count;
@@ -176,71 +181,108 @@ module yl_host_ingress
   assign ing_claim_o = claim_q;
 
   // Registered session views
-  logic  [NumSessions-1:0] room_ok_q;
   logic  [NumSessions-1:0] spec_busy_q;
   kill_t                   kill_q;
-  kill_t                   recent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_ok_q   <= '0;
       spec_busy_q <= '0;
       kill_q      <= '0;
-      recent_q    <= '0;
     end else begin
-      for (int s = 0; s < NumSessions; s++) begin
-        room_ok_q[s] <= {{(LEN_W - FREE_W) {1'b0}}, bank_free_i[s]} >= status_i[s].eff_mss &&
-            rec_free_i[s] != '0;
-      end
-      spec_busy_q      <= spec_busy_i;
-      kill_q           <= kill_i;
-      recent_q.valid   <= ord_commit_o.valid;
-      recent_q.session <= ord_commit_o.session;
+      spec_busy_q <= spec_busy_i;
+      kill_q      <= kill_i;
     end
   end
 
+  // Packets taken whose commit is not yet in the session state
+  logic        [ OpenW-1:0] open_count_q     [NumSessions];
+  seq_t                     own_tail_q       [NumSessions];
+  logic        [FREE_W-1:0] used_q           [NumSessions];
+  logic        [RECORD_W:0] records_q        [NumSessions];
+  margin_t                  byte_margin_q    [NumSessions];
+  rec_margin_t              rec_margin_q     [NumSessions];
+
+  // Packet ended in the previous cycle
+  logic                     end_valid_q;
+  logic                     end_counted_q;
+  session_t                 end_session_q;
+  seq_t                     end_seq_q;
+  len_t                     end_len_q;
+
+  // Packet finished at the commit stage
+  logic                     finish_counted_q;
+  logic        [FREE_W-1:0] finish_len_q;
+  kill_t                    finish_q;
+
   // Session of the head beat
-  logic [NumSessions-1:0] ing_open_q;
-  logic                   sel_state_ok;
-  logic                   sel_spec_ok;
-  logic                   sel_room_ok;
-  logic                   sel_open;
-  seq_t                   sel_tail;
-  len_t                   sel_mss;
+  logic                     sel_state_ok;
+  logic                     sel_spec_ok;
+  logic                     sel_open;
+  seq_t                     sel_status_tail;
+  seq_t                     sel_own_tail;
+  margin_t                  sel_byte_margin;
+  rec_margin_t              sel_rec_margin;
+  len_t                     sel_mss;
 
   always_comb begin
-    sel_state_ok = 1'b0;
-    sel_spec_ok  = 1'b0;
-    sel_room_ok  = 1'b0;
-    sel_open     = 1'b0;
-    sel_tail     = '0;
-    sel_mss      = '0;
+    sel_state_ok    = 1'b0;
+    sel_spec_ok     = 1'b0;
+    sel_open        = 1'b0;
+    sel_status_tail = '0;
+    sel_own_tail    = '0;
+    sel_byte_margin = '0;
+    sel_rec_margin  = '0;
+    sel_mss         = '0;
     for (int s = 0; s < NumSessions; s++) begin
       if (int'(in_q.dest) == s) begin
-        sel_state_ok = status_i[s].state == TCP_ESTABLISHED && !status_i[s].close_pending;
-        sel_spec_ok  = !spec_busy_i[s] && !spec_busy_q[s];
-        sel_room_ok  = room_ok_q[s];
-        sel_open     = ing_open_q[s];
-        sel_tail     = status_i[s].commit_tail;
-        sel_mss      = status_i[s].eff_mss;
+        sel_state_ok    = status_i[s].state == TCP_ESTABLISHED && !status_i[s].close_pending;
+        sel_spec_ok     = !spec_busy_i[s] && !spec_busy_q[s];
+        sel_open        = open_count_q[s] != '0;
+        sel_status_tail = status_i[s].commit_tail;
+        sel_own_tail    = own_tail_q[s];
+        sel_byte_margin = byte_margin_q[s];
+        sel_rec_margin  = rec_margin_q[s];
+        sel_mss         = status_i[s].eff_mss;
       end
     end
+  end
+
+  // Bypass the packets of the session that are not yet committed
+  logic    follow;
+  logic    follow_counted;
+  seq_t    head_tail;
+  margin_t recent_len;
+  logic    room_ok;
+
+  always_comb begin
+    follow         = end_valid_q && end_session_q == in_q.dest;
+    follow_counted = follow && end_counted_q;
+    if (follow) begin
+      head_tail = end_seq_q;
+    end else if (sel_open) begin
+      head_tail = sel_own_tail;
+    end else begin
+      head_tail = sel_status_tail;
+    end
+    recent_len = follow_counted ? margin_t'(end_len_q) : '0;
+    room_ok    = sel_byte_margin >= recent_len &&
+                 sel_rec_margin > (follow_counted ? rec_margin_t'(1) : rec_margin_t'(0));
   end
 
   // Packet in progress
-  logic                         pkt_admit_q;
-  session_t                     pkt_session_q;
-  seq_t                         pkt_seq_q;
-  logic     [BANK_OFFSET_W-1:0] pkt_off_q;
-  len_t                         pkt_len_q;
-  len_t                         pkt_rem_q;
-  logic                         pkt_killed_q;
+  logic     pkt_admit_q;
+  session_t pkt_session_q;
+  seq_t     pkt_seq_q;
+  seq_t     pkt_next_q;
+  len_t     pkt_len_q;
+  len_t     pkt_rem_q;
+  logic     pkt_killed_q;
 
   // Out register towards the banks
-  logic                         out_valid_q;
-  out_t                         out_q;
-  logic                         out_free;
-  logic                         accept;
+  logic     out_valid_q;
+  out_t     out_q;
+  logic     out_free;
+  logic     accept;
 
   assign accept   = out_valid_q && ing_ready_i;
   assign out_free = !out_valid_q || ing_ready_i;
@@ -250,13 +292,14 @@ module yl_host_ingress
   logic              keep_ok;
   logic              state_ok;
   logic              admit;
-  logic              stall;
   logic              fits;
   logic              cut;
   logic              forward;
+  logic              take;
   logic              drop_here;
   logic              discard;
   order_drop_e       reason;
+  seq_t              next_seq;
   out_t              out_d;
 
   always_comb begin
@@ -264,10 +307,9 @@ module yl_host_ingress
     keep_ok = in_q.last ? keep_contiguous(in_q.keep) : in_q.keep == 8'hFF;
     state_ok = sel_state_ok && !kill_hit(kill_i, in_q.dest) && !kill_hit(kill_q, in_q.dest) &&
         int'(in_q.dest) < NumSessions;
-    admit    = state_ok && sel_spec_ok && sel_room_ok && keep_ok &&
+    admit    = state_ok && sel_spec_ok && room_ok && keep_ok &&
         ({{(LEN_W - 4) {1'b0}}, bytes} < sel_mss ||
          ({{(LEN_W - 4) {1'b0}}, bytes} == sel_mss && in_q.last));
-    stall = sel_open || (recent_q.valid && recent_q.session == in_q.dest);
     // Close a packet that breaks the MSS or the keep rule with a last beat trimmed to the room
     // left, because the bank writer needs every stream closed and no byte may land past the room.
     // A non-last beat that fills the MSS exactly is cut as well, since a further beat must follow.
@@ -279,7 +321,7 @@ module yl_host_ingress
       reason = ODROP_STATE;
     end else if (!sel_spec_ok) begin
       reason = ODROP_SPEC;
-    end else if (!sel_room_ok) begin
+    end else if (!room_ok) begin
       reason = ODROP_ROOM;
     end else begin
       reason = ODROP_OVERMSS;
@@ -290,23 +332,25 @@ module yl_host_ingress
     discard   = 1'b0;
     if (in_valid_q) begin
       if (in_first_q) begin
-        forward   = !stall && admit;
-        drop_here = !stall && !admit;
+        forward   = admit;
+        drop_here = !admit;
       end else if (pkt_admit_q) begin
         forward = 1'b1;
       end else begin
         discard = 1'b1;
       end
     end
-    pop              = (forward && out_free) || drop_here || discard;
+    take             = forward && out_free;
+    pop              = take || drop_here || discard;
+    next_seq         = (in_first_q ? head_tail : pkt_next_q) + seq_t'(bytes);
 
     out_d.wr.session = in_first_q ? in_q.dest : pkt_session_q;
     out_d.wr.first   = in_first_q;
     out_d.wr.last    = in_q.last || cut;
-    out_d.wr.offset  = in_first_q ? sel_tail[BANK_OFFSET_W-1:0] : pkt_off_q;
+    out_d.wr.offset  = in_first_q ? head_tail[BANK_OFFSET_W-1:0] : pkt_next_q[BANK_OFFSET_W-1:0];
     out_d.wr.keep    = cut ? bytes_keep(pkt_rem_q) : in_q.keep;
     out_d.wr.data    = in_q.data;
-    out_d.seq        = in_first_q ? sel_tail : pkt_seq_q;
+    out_d.seq        = in_first_q ? head_tail : pkt_seq_q;
     out_d.len        = (in_first_q ? '0 : pkt_len_q) + {{(LEN_W - 4) {1'b0}}, bytes};
     out_d.killed     = !in_first_q && (pkt_killed_q || kill_hit(kill_i, pkt_session_q));
     out_d.cut        = cut;
@@ -317,7 +361,7 @@ module yl_host_ingress
       pkt_admit_q   <= 1'b0;
       pkt_session_q <= '0;
       pkt_seq_q     <= '0;
-      pkt_off_q     <= '0;
+      pkt_next_q    <= '0;
       pkt_len_q     <= '0;
       pkt_rem_q     <= '0;
       pkt_killed_q  <= 1'b0;
@@ -329,14 +373,14 @@ module yl_host_ingress
         if (in_first_q) begin
           pkt_admit_q   <= forward && !in_q.last;
           pkt_session_q <= in_q.dest;
-          pkt_seq_q     <= sel_tail;
-          pkt_off_q     <= sel_tail[BANK_OFFSET_W-1:0] + BANK_OFFSET_W'(8);
+          pkt_seq_q     <= head_tail;
+          pkt_next_q    <= next_seq;
           pkt_len_q     <= out_d.len;
           pkt_rem_q     <= sel_mss - {{(LEN_W - 4) {1'b0}}, bytes};
           pkt_killed_q  <= 1'b0;
         end else if (forward) begin
           pkt_admit_q <= !in_q.last && !cut;
-          pkt_off_q   <= pkt_off_q + BANK_OFFSET_W'(8);
+          pkt_next_q  <= next_seq;
           pkt_len_q   <= out_d.len;
           pkt_rem_q   <= pkt_rem_q - {{(LEN_W - 4) {1'b0}}, bytes};
         end else begin
@@ -344,6 +388,71 @@ module yl_host_ingress
         end
       end
     end
+  end
+
+  // Note the end of every packet taken, a cut packet keeps the tail where it was
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_valid_q   <= 1'b0;
+      end_counted_q <= 1'b0;
+      end_session_q <= '0;
+      end_seq_q     <= '0;
+      end_len_q     <= '0;
+    end else begin
+      end_valid_q   <= take && out_d.wr.last;
+      end_counted_q <= !cut;
+      end_session_q <= out_d.wr.session;
+      end_seq_q     <= cut ? pkt_seq_q : next_seq;
+      end_len_q     <= out_d.len;
+    end
+  end
+
+  // Track each session's own tail, bytes and records until the commit shows in its state.
+  // The margins are registered from bank_free and rec_free with the packet that ended in the
+  // previous cycle left out, and the decision takes that one off, so no stage holds two adds.
+  for (genvar s = 0; s < NumSessions; s++) begin : g_session
+    logic              started;
+    logic              ended;
+    logic              counted;
+    logic              finished;
+    logic              released;
+    logic [FREE_W-1:0] added;
+    logic [FREE_W-1:0] removed;
+
+    assign started  = take && in_first_q && int'(in_q.dest) == s;
+    assign ended    = end_valid_q && int'(end_session_q) == s;
+    assign counted  = ended && end_counted_q;
+    assign finished = finish_q.valid && int'(finish_q.session) == s;
+    assign released = finished && finish_counted_q;
+    assign added    = counted ? FREE_W'(end_len_q) : '0;
+    assign removed  = released ? finish_len_q : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_count_q[s]  <= '0;
+        own_tail_q[s]    <= '0;
+        used_q[s]        <= '0;
+        records_q[s]     <= '0;
+        byte_margin_q[s] <= '0;
+        rec_margin_q[s]  <= '0;
+      end else begin
+        open_count_q[s] <= open_count_q[s] + OpenW'(started) - OpenW'(finished);
+        if (ended) begin
+          own_tail_q[s] <= end_seq_q;
+        end
+        used_q[s] <= used_q[s] + added - removed;
+        records_q[s] <= records_q[s] + (RECORD_W + 1)'(counted) - (RECORD_W + 1)'(released);
+        byte_margin_q[s] <= margin_t'(bank_free_i[s]) - margin_t'(status_i[s].eff_mss) -
+                            margin_t'(used_q[s]) - margin_t'(added);
+        rec_margin_q[s]  <= rec_margin_t'(rec_free_i[s]) - rec_margin_t'(records_q[s]) -
+                            rec_margin_t'(counted);
+      end
+    end
+
+    `YL_ASSERT(a_open_count, !(started && open_count_q[s] == '1), clk_i, rst_ni)
+    `YL_ASSERT(a_finish_open, finished |-> open_count_q[s] != '0, clk_i, rst_ni)
+    `YL_ASSERT(a_idle_empty, open_count_q[s] == '0 |-> used_q[s] == '0 && records_q[s] == '0, clk_i,
+               rst_ni)
   end
 
   // Out register
@@ -417,7 +526,6 @@ module yl_host_ingress
 
   // Commit, or drop a packet whose session was killed
   commit_t commit_q;
-  kill_t   finish_q;
   evt_t    drop_a_q;
   evt_t    drop_b_q;
   logic    finish;
@@ -431,10 +539,12 @@ module yl_host_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_q <= '0;
-      finish_q <= '0;
-      drop_a_q <= '0;
-      drop_b_q <= '0;
+      commit_q         <= '0;
+      finish_q         <= '0;
+      finish_counted_q <= 1'b0;
+      finish_len_q     <= '0;
+      drop_a_q         <= '0;
+      drop_b_q         <= '0;
     end else begin
       commit_q <= '{
           valid: finish && !killed_now && !k2_q.cut,
@@ -445,6 +555,8 @@ module yl_host_ingress
       };
       finish_q.valid <= finish;
       finish_q.session <= k2_q.session;
+      finish_counted_q <= !k2_q.cut;
+      finish_len_q <= k2_q.len[FREE_W-1:0];
 
       drop_a_q.valid <= drop_here;
       drop_a_q.session <= in_q.dest;
@@ -462,21 +574,6 @@ module yl_host_ingress
   assign drop_o[0]    = drop_a_q;
   assign drop_o[1]    = drop_b_q;
 
-  // Ingress-open bits, held until the commit pulse has been seen
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ing_open_q <= '0;
-    end else begin
-      for (int s = 0; s < NumSessions; s++) begin
-        if (forward && out_free && in_first_q && int'(in_q.dest) == s) begin
-          ing_open_q[s] <= 1'b1;
-        end else if (finish_q.valid && int'(finish_q.session) == s) begin
-          ing_open_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
   // Track the stream towards the banks
   logic stream_open_q;
 
@@ -488,7 +585,9 @@ module yl_host_ingress
     end
   end
 
-  assign ing_open_o = ing_open_q;
+  for (genvar s = 0; s < NumSessions; s++) begin : g_open
+    assign ing_open_o[s] = open_count_q[s] != '0;
+  end
 
   // Handshakes and ownership
   `YL_ASSERT(a_ing_stable, ing_valid_o && !ing_ready_i |=> ing_valid_o && $stable(ing_o), clk_i,
@@ -501,7 +600,6 @@ module yl_host_ingress
              ({s_order_tdata_i, s_order_tkeep_i, s_order_tlast_i, s_order_tdest_i}), clk_i, rst_ni)
   `YL_ASSERT(a_stream_pairs, accept |-> out_q.wr.first == !stream_open_q, clk_i, rst_ni)
   `YL_ASSERT(a_cut_in_room, forward && cut |-> pkt_rem_q != '0, clk_i, rst_ni)
-  `YL_ASSERT_NEVER(a_open_twice, forward && in_first_q && sel_open, clk_i, rst_ni)
   `YL_ASSERT_KNOWN(a_ready_known, {s_order_tready_o, ing_valid_o, ord_commit_o.valid}, clk_i,
                    rst_ni)
 

@@ -14,6 +14,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+PROOFS = ROOT / "dv" / "mutants" / "equivalent.txt"
 WORK = ROOT / "build" / "mutants"
 
 
@@ -73,6 +74,14 @@ def run(row, timeout):
     return row, "survived", output
 
 
+def prove(row, timeout):
+    result = subprocess.run(
+        [sys.executable, "dv/mutants/prove_equivalent.py", row["id"], "--build-dir",
+         str(WORK / "eqy"), "--timeout", str(timeout)],
+        cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace")
+    return result.returncode == 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
@@ -88,6 +97,7 @@ def main():
         rows = list(csv.DictReader(handle))
     enabled = read_list(ENABLED)
     waivers = read_list(WAIVERS)
+    proofs = read_list(PROOFS)
     if len(waivers) > 2:
         print("more than two waived mutants")
         return 1
@@ -101,6 +111,9 @@ def main():
             label = f"mutant {row['id']} {row['file']}:{row['line']} {row['operator']}"
             if outcome == "killed":
                 killed += 1
+            elif outcome == "survived" and row["id"] in proofs and prove(row, options.timeout):
+                other += 1
+                outcome = "survived, proved equivalent by eqy"
             elif outcome == "survived" and row["id"] in waivers:
                 other += 1
                 outcome = f"survived, waived: {waivers[row['id']]}"

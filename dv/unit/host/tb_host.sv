@@ -56,6 +56,7 @@ module tb_host;
       .status_i        (vif.status),
       .spec_busy_i     (vif.spec_busy),
       .in_flight_i     (vif.in_flight),
+      .ctl_req_i       ('0),
       .kill_i          (vif.kill),
       .ing_open_o      (vif.ing_open),
       .ing_claim_o     (vif.ing_claim),
@@ -67,7 +68,9 @@ module tb_host;
       .rec_free_i      (vif.rec_free),
       .pay_valid_i     (vif.pay_valid),
       .pay_i           (vif.pay),
-      .egr_overflow_o  (vif.egr_overflow),
+      .egr_room_o      (vif.egr_room),
+      .egr_resv_valid_i(vif.egr_resv_valid),
+      .egr_resv_len_i  (vif.egr_resv_len),
       .verdict_i       (vif.verdict),
       .tpl_wr_o        (vif.tpl_wr),
       .tpl_rsp_i       (vif.tpl_rsp),
@@ -183,6 +186,8 @@ module tb_host;
     vif.o_tlast = 1'b0;
     vif.o_tdest = '0;
     vif.pay_valid = 1'b0;
+    vif.egr_resv_valid = 1'b0;
+    vif.egr_resv_len = '0;
     vif.pay = '0;
   endtask
 
@@ -754,8 +759,8 @@ module tb_host;
     end
     throughput(1, bubbles, n);
     $display("ingress: %0d packets on one session, %0d idle cycles", n, bubbles);
-    if (bubbles > 6 * (n - 1)) begin
-      fail("ingress waits too long between packets of one session");
+    if (bubbles != 0) begin
+      fail("ingress does not take one beat a cycle on one session");
     end
 
     $display("ingress: packet that wins a tie with an arm");
@@ -938,9 +943,12 @@ module tb_host;
         break;
       end
     end
-    $display("egress: %s, %0d delivered, %0d truncated, %0d dropped, %0d overflow flags", phase,
+    $display("egress: %s, %0d delivered, %0d truncated, %0d dropped, %0d refused for room", phase,
              egress.matched, egress.truncated, egress.absent + egress.sent.size(),
-             egress.overflows);
+             payload.refused);
+    if (egress.truncated != 0) begin
+      fail($sformatf("%s: a frame was delivered in part", phase));
+    end
   endtask
 
   task automatic test_egress();
@@ -949,7 +957,7 @@ module tb_host;
     send_frames(120, 1460, 80);
     wait_egress_idle();
     check_egress_done("always ready");
-    if (egress.overflows != 0) begin
+    if (payload.refused != 0) begin
       fail("egress overflowed with a consumer that is always ready");
     end
 
@@ -972,7 +980,7 @@ module tb_host;
     join
     wait_egress_idle();
     check_egress_done("long stalls");
-    if (egress.overflows == 0) begin
+    if (payload.refused == 0) begin
       fail("long stalls never overflowed the egress FIFO");
     end
 
@@ -1008,7 +1016,7 @@ module tb_host;
     end
   endtask
 
-  // Fill the stalled FIFO so that the last beats of a 409-byte frame overflow
+  // Fill the stalled FIFO so that a 409-byte frame lacks room for its last beats
   task automatic overflow_at_end(int unsigned lost_beats);
     rx_frame target;
     int unsigned truncated;
@@ -1047,13 +1055,8 @@ module tb_host;
     wait_cycles(30);
     wait_egress_idle();
     check_egress_done($sformatf("%0d of 52 beats lost", lost_beats));
-    if (!target.overflowed || target.overflow_beat != 52 - lost_beats ||
-        egress.truncated != truncated + 1) begin
-      fail($sformatf(
-           "overflow at beat %0d of the target frame, expected beat %0d and one truncated frame",
-           target.overflow_beat,
-           52 - lost_beats
-           ));
+    if (!target.overflowed || egress.truncated != truncated) begin
+      fail($sformatf("target frame short of %0d beats was not refused whole", lost_beats));
     end
   endtask
 
@@ -1084,7 +1087,7 @@ module tb_host;
       fail("verdict leads of 0, 1 and 2 cycles were not all reached");
     end
 
-    $display("egress_early: early good verdict, then the last beat overflows");
+    $display("egress_early: early good verdict, then a frame without room for its last beats");
     overflow_at_end(1);
     overflow_at_end(2);
   endtask
@@ -1311,6 +1314,91 @@ module tb_host;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Order path rate
+
+  // Send packets back to back with tready high and compare the beats taken per cycle with 1.0
+  task automatic rate_burst(string label, int session_list[$], int min_len, int max_len,
+                            int unsigned count, bit in_turn, int bank_free, int rec_free);
+    order_packet list[$];
+    int unsigned beats;
+    int unsigned span;
+    int unsigned before_reset[NS];
+
+    foreach (session_list[i]) begin
+      conditions_t c;
+      c = random_conditions(1);
+      c.mss = 1460;
+      c.bank_free = bank_free;
+      c.rec_free = rec_free;
+      set_conditions(session_list[i], c);
+    end
+    for (int s = 0; s < NS; s++) begin
+      before_reset[s] = events.got[s][EVT_RESET];
+    end
+    stub.ready_percent  = 100;
+    orders.gap_percent  = 0;
+    orders.stall_cycles = 0;
+    stub.commits.delete();
+    stub.beats.delete();
+    ingress.packets.delete();
+
+    // Build the burst
+    beats = 0;
+    for (int i = 0; i < int'(count); i++) begin
+      order_packet p;
+      int len;
+      p = new();
+      if (in_turn) begin
+        p.session = session_t'(session_list[i%session_list.size()]);
+      end else begin
+        p.session = session_t'(session_list[rnd(0, session_list.size()-1)]);
+      end
+      len = rnd(min_len, max_len);
+      for (int b = 0; b < len; b++) begin
+        p.data.push_back(8'($urandom));
+      end
+      beats += p.beats();
+      list.push_back(p);
+      ingress.packets.push_back(p);
+    end
+
+    // Send it and measure
+    foreach (list[i]) begin
+      orders.send(list[i]);
+    end
+    span = list[$].last_at - list[0].first_at + 1;
+    wait_ingress_idle();
+    $display("rate: %s, %0d packets, %0d beats in %0d cycles, %.3f beats a cycle, %0d commits",
+             label, count, beats, span, real'(beats) / real'(span), stub.commits.size());
+    if (span != beats) begin
+      fail($sformatf("%s: %0d beats took %0d cycles", label, beats, span));
+    end
+
+    // Check every decision against the model
+    ingress.evaluate(stub.kill_count);
+    check_ingress(label, before_reset);
+  endtask
+
+  task automatic test_ingress_rate();
+    events.stalled = 1'b0;
+
+    // Room for every packet
+    rate_burst("one session, 64 bytes", '{5}, 64, 64, 24, 1, 4096, 32);
+    rate_burst("one session, one beat", '{5}, 1, 8, 30, 1, 4096, 32);
+    rate_burst("one session, 1 to 40 bytes", '{6}, 1, 40, 30, 1, 4096, 32);
+    rate_burst("two sessions in turn, one beat", '{3, 17}, 1, 8, 40, 1, 4096, 32);
+    rate_burst("two sessions in turn, 64 bytes", '{3, 17}, 64, 64, 40, 1, 4096, 32);
+    rate_burst("three sessions at random, 1 to 24 bytes", '{0, 1, 31}, 1, 24, 60, 0, 4096, 32);
+    rate_burst("one session, full MSS", '{8}, 1460, 1460, 2, 1, 4096, 32);
+
+    // Room runs out inside the burst, drops are taken at full rate as well
+    rate_burst("one session, bytes run out", '{9}, 8, 8, 20, 1, 1460 + 44, 32);
+    rate_burst("one session, records run out", '{10}, 1, 8, 20, 1, 4096, 5);
+    rate_burst("two sessions in turn, room runs out", '{11, 12}, 1, 16, 40, 1, 1460 + 60, 9);
+    rate_burst("two sessions at random, room runs out", '{13, 14}, 1, 24, 60, 0, 1460 + 90, 12);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
 
   initial begin
     string test;
@@ -1346,6 +1434,7 @@ module tb_host;
     if (test == "ingress" || test == "all") test_ingress();
     if (test == "egress" || test == "all") test_egress();
     if (test == "ingress_mss" || test == "all") test_ingress_mss();
+    if (test == "ingress_rate" || test == "all") test_ingress_rate();
     if (test == "egress_early" || test == "all") test_egress_early();
     if (test == "events" || test == "all") test_events();
     if (test == "reset" || test == "all") test_reset();

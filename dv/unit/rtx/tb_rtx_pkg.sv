@@ -198,6 +198,13 @@ package tb_rtx_pkg;
     bit               cap_commit_due;
     longint           cap_streams;
     longint           cap_aborts;
+    int               cap_force_stop;
+    bit               cap_note;
+    bit               spec_note_due;
+    bit               tick_once;
+    bit               tick_at_commit;
+    longint           spec_commit_at;
+    bit               spec_commit_busy;
 
     // Transmit state
     bit               tx_auto;
@@ -340,6 +347,13 @@ package tb_rtx_pkg;
       ing_last_cycle = 0;
       cap_streams = 0;
       cap_aborts = 0;
+      cap_force_stop = -1;
+      cap_note = 0;
+      spec_note_due = 0;
+      tick_once = 0;
+      tick_at_commit = 0;
+      spec_commit_at = -1;
+      spec_commit_busy = 0;
       tx_frames = 0;
       rd_count = 0;
       rd_collisions = 0;
@@ -867,6 +881,20 @@ package tb_rtx_pkg;
               sum: sum
           };
           void'(model.commit(cap_session, cap_bytes.size(), sum, 1'b1));
+          spec_commit_at   = now;
+          spec_commit_busy = vif.rtx_busy[cap_session];
+          if (cap_note) begin
+            vif.tx_note = '{
+                valid: 1'b1,
+                cls: CLS_SPEC,
+                kind: CTL_ACK,
+                session: session_t'(cap_session),
+                seq: cap_seq,
+                len: len_t'(cap_bytes.size()),
+                ack: '0,
+                aborted: 1'b0
+            };
+          end
           cap_commit_due = 0;
           last_cap_session = cap_session;
           cap_gap = rng.range(8, 20);
@@ -910,6 +938,10 @@ package tb_rtx_pkg;
         for (int i = 0; i < int'(len); i++) cap_bytes.push_back(8'(rng.next()));
         cap_stop_at = (cap_job_session.size() == 0 && rng.chance(15)) ? int'(rng.below(len)) + 1 :
             int'(len);
+        if (cap_force_stop >= 0) begin
+          cap_stop_at = (cap_force_stop == 0) ? int'(len) : cap_force_stop;
+          cap_force_stop = -1;
+        end
         cap_streams++;
       end
 
@@ -1169,8 +1201,24 @@ package tb_rtx_pkg;
       drive_transmit();
       drive_ack();
       drive_status();
-      if (tick_period != 0 && now % tick_period == 0) begin
-        vif.tick = 1'b1;
+      if (spec_note_due && !vif.tx_note.valid) begin
+        vif.tx_note = '{
+            valid: 1'b1,
+            cls: CLS_SPEC,
+            kind: CTL_ACK,
+            session: session_t'(cap_session),
+            seq: model.tail[cap_session],
+            len: len_t'(cap_bytes.size()),
+            ack: '0,
+            aborted: 1'b0
+        };
+        spec_note_due = 0;
+      end
+      if ((tick_period != 0 && now % tick_period == 0) || tick_once ||
+          (tick_at_commit && vif.spec_commit.valid)) begin
+        if (tick_at_commit && vif.spec_commit.valid) tick_at_commit = 0;
+        vif.tick  = 1'b1;
+        tick_once = 0;
         ticks++;
       end
       begin
@@ -1681,12 +1729,135 @@ package tb_rtx_pkg;
       ack_all_and_settle();
     endtask
 
+    // Wait for the retransmissions of one session to end
+    task automatic wait_rtx_idle(int s, longint limit);
+      longint start;
+      start = now;
+      while (cap_active || cap_commit_due || vif.rtx_busy[s] || rtx_session >= 0 ||
+             vif.rtx_req_valid) begin
+        cycle();
+        if (now - start > limit) fail($sformatf("session %0d retransmission did not end", s));
+      end
+    endtask
+
+    function void expect_resent(int s, int count, string what);
+      if (rtx_log.size() != count) begin
+        fail($sformatf("%s: %0d segments resent, expected %0d", what, rtx_log.size(), count));
+      end
+      for (int i = 0; i < count && i < rtx_log.size(); i++) begin
+        if (rtx_log[i].session != session_t'(s) || rtx_log[i].seq != model.recs[s][i].seq) begin
+          fail($sformatf("%s: segment %0d has seq %08x", what, i, rtx_log[i].seq));
+        end
+      end
+    endfunction
+
+    // Speculative frames against the records and the retransmission timer
+    task automatic test_spec();
+      int s;
+      longint at_tick;
+      logic [FREE_W-1:0] bank_before;
+      logic [RECORD_W:0] rec_before;
+      timers_on = 1;
+      tick_period = 0;
+      cap_note = 1;
+
+      // An aborted capture and a lone CLS_SPEC note change nothing
+      s = 3;
+      bank_before = vif.bank_free[s];
+      rec_before = vif.rec_free[s];
+      cap_force_stop = 50;
+      cap_job_session = '{s};
+      cap_job_len = '{120};
+      while (cap_job_session.size() != 0 || cap_active) cycle();
+      run_for(4);
+      spec_note_due = 1;
+      run_for(20);
+      if (vif.bank_free[s] != bank_before || vif.rec_free[s] != rec_before ||
+          vif.unsent_valid[s] || vif.rtx_busy[s] || model.recs[s].size() != 0) begin
+        fail("an aborted capture or a lone CLS_SPEC note changed the session");
+      end
+      ing_job_session = '{s};
+      ing_job_len = '{40};
+      drain();
+      if (model.recs[s].size() != 1 || model.recs[s][0].seq != model.una[s]) begin
+        fail("the packet after an aborted capture did not take the old tail");
+      end
+      cycle();
+      ack_to(s, model.nxt[s]);
+      run_for(20);
+      $display("[%0t] aborted capture and lone CLS_SPEC note left records and room alone", $time);
+
+      // RTO while the frame is on the wire, its record is pushed during the go-back
+      s = 4;
+      ing_job_session = '{s, s, s};
+      ing_job_len = '{100, 120, 150};
+      drain();
+      repeat (2) begin
+        tick_once = 1;
+        run_for(5);
+      end
+      cap_force_stop = 0;
+      cap_job_session = '{s};
+      cap_job_len = '{256};
+      while (!(cap_active && cap_session == s && cap_pos >= 40)) cycle();
+      rtx_log.delete();
+      tick_once = 1;
+      cycle();
+      if (fired_at[s] != now || !cap_active) fail("the RTO did not fire while the frame was sent");
+      wait_rtx_idle(s, 2000);
+      expect_resent(s, 3, "RTO on the wire");
+      if (!spec_commit_busy) fail("the speculative record was not pushed during the go-back");
+      $display("[%0t] RTO on the wire resent the 3 older segments, the frame became a record %0d cycles after the expiry",
+               $time, spec_commit_at - fired_at[s]);
+
+      // The next expiry resends the frame as captured
+      rtx_log.delete();
+      tick_period = 10;
+      wait_tmr(s, TMR_RTO, 2000, at_tick);
+      run_for(3);
+      wait_rtx_idle(s, 2000);
+      expect_resent(s, 4, "next RTO");
+      $display("[%0t] next RTO resent 4 segments, the captured frame last", $time);
+      tick_period = 0;
+      cycle();
+      ack_to(s, model.nxt[s]);
+      run_for(50);
+
+      // RTO in the cycle of the commit point
+      s = 5;
+      ing_job_session = '{s, s};
+      ing_job_len = '{70, 80};
+      drain();
+      repeat (2) begin
+        tick_once = 1;
+        run_for(5);
+      end
+      rtx_log.delete();
+      cap_force_stop = 0;
+      cap_job_session = '{s};
+      cap_job_len = '{64};
+      tick_at_commit = 1;
+      while (tick_at_commit) cycle();
+      if (fired_at[s] != spec_commit_at) fail("the RTO did not fire at the commit point");
+      run_for(3);
+      wait_rtx_idle(s, 2000);
+      expect_resent(s, 2, "RTO at the commit point");
+      $display("[%0t] RTO at the commit point resent the 2 older segments only", $time);
+      cycle();
+      ack_to(s, model.nxt[s]);
+      run_for(50);
+
+      tick_period = 10;
+      drain();
+      ack_all_and_settle();
+    endtask
+
     task automatic run();
-      if (test == "timers" || test == "timers_random") begin
+      if (test == "timers" || test == "timers_random" || test == "spec") begin
         vif.cfg = '0;
-        vif.cfg.rto_init = (test == "timers") ? 16'd3 : 16'd20;
-        vif.cfg.rto_max = (test == "timers") ? 16'd12 : 16'd160;
-        vif.cfg.retry_limit = (test == "timers") ? 4'd3 : 4'd15;
+        vif.cfg.rto_init = (test == "timers_random") ? 16'd20 : 16'd3;
+        vif.cfg.rto_max = (test == "timers_random") ? 16'd160 : 16'd12;
+        vif.cfg.retry_limit = (test == "timers_random") ? 4'd15 : 4'd3;
         vif.cfg.time_wait = 16'd5;
         reset();
         for (int s = 0; s < NUM_SESSIONS; s++) timer_clear(s);
@@ -1702,6 +1873,7 @@ package tb_rtx_pkg;
         "latency":     test_latency();
         "reset":       test_reset();
         "timers":      test_timers();
+        "spec":        test_spec();
         "timers_random": begin
           timers_on = 1;
           for (int s = 0; s < NUM_SESSIONS; s++) begin

@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+"""Prove surviving mutants equivalent to the design with eqy."""
+
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+TABLE = HERE / "mutants.csv"
+PROOFS = HERE / "equivalent.txt"
+CONFIGS = HERE / "eqy"
+
+sys.path.insert(0, str(ROOT / "scripts"))
+from run_mutants import apply, read_list  # noqa: E402
+
+
+def prove(row, build, timeout):
+    config = CONFIGS / f"m{int(row['id']):02d}.eqy"
+    if not config.exists():
+        return "no proof script"
+    folder = build / f"m{int(row['id']):02d}"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+
+    # Gold is the design, gate a copy with the mutant applied
+    for side in ("gold", "gate"):
+        copy = folder / side
+        (copy / "rtl").mkdir(parents=True)
+        for source in list((ROOT / "rtl").glob("*.sv")) + list((ROOT / "rtl").glob("*.svh")):
+            shutil.copy(source, copy / "rtl")
+        for source in CONFIGS.glob("*.sv"):
+            shutil.copy(source, copy)
+    problem = apply(row, folder / "gate")
+    if problem:
+        return problem
+    shutil.copy(config, folder / "proof.eqy")
+
+    try:
+        result = subprocess.run(["eqy", "-f", "proof.eqy", "-d", "work", "-j", "2"], cwd=folder,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                timeout=timeout, errors="replace")
+    except FileNotFoundError:
+        return "eqy not found"
+    except subprocess.TimeoutExpired:
+        return "time-out (not a proof)"
+    (folder / "eqy.log").write_text(result.stdout)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return "equivalent"
+    return "not proved"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="mutant rows, default every row in equivalent.txt")
+    parser.add_argument("--build-dir", default=str(ROOT / "build" / "eqy"))
+    parser.add_argument("--timeout", type=int, default=3600)
+    options = parser.parse_args()
+
+    with open(TABLE, newline="") as handle:
+        rows = {row["id"]: row for row in csv.DictReader(handle)}
+    ids = options.ids or list(read_list(PROOFS))
+    build = pathlib.Path(options.build_dir).resolve()
+
+    passed = failed = 0
+    for key in ids:
+        if key not in rows:
+            print(f"mutant {key}: no such row", flush=True)
+            failed += 1
+            continue
+        row = rows[key]
+        print(f"mutant {key} {row['file']}:{row['line']}: proving", flush=True)
+        outcome = prove(row, build, options.timeout)
+        print(f"mutant {key} {row['file']}:{row['line']}: {outcome}", flush=True)
+        if outcome == "equivalent":
+            passed += 1
+        else:
+            failed += 1
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and ids else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
