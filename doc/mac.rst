@@ -89,7 +89,8 @@ lane.
 
 The shortest gap is therefore 5 bytes. The deficit starts at 0 after reset and
 is cleared when an allowed start slot goes unused, because the line then
-carries at least one idle word more than the gap needs.
+carries at least one idle word more than the gap needs. A start withdrawn in
+its own cycle (see `Abort`_) leaves its slot unused in the same way.
 
 ``start_ok_next`` high in cycle ``x`` means a ``tx_start`` in cycle ``x + 1``
 is legal. Take ``t`` as the cycle in which the final word of a frame (the
@@ -106,6 +107,14 @@ at most two idle words separate the word that holds /T/ from the next /S/.
 Abort
 ~~~~~
 
+``abort`` in the cycle of a ``tx_start`` with ``tx_start_spec`` withdraws
+that start. M2 takes no preamble and stays idle, the word you present in that
+cycle is dropped, and you must present no word after it. ``tx_end`` is high
+with ``aborted`` set in the next cycle, and ``start_ok_next`` is high again
+in that cycle, so the next frame can start two cycles after the withdrawn
+one. ``abort`` goes through one 2-way select ahead of M2, because it arrives
+late in the cycle from the strategy port.
+
 ``abort`` in cycle ``a`` acts on M2 in cycle ``a + 1`` when, in cycle ``a``,
 M2 holds the frame started with ``tx_start_spec`` and its last builder word
 has not yet been in M2. M2 then takes the complement of the FCS of the bytes
@@ -114,8 +123,9 @@ sent so far in lanes 0 to 3 (the raw CRC state, LSB first), /E/ (0xFE) in lane
 and you must stop presenting words from cycle ``a + 1``. An abort in any other
 cycle, or during a frame not started as speculative, has no effect. For a
 frame started in cycle ``c`` with last word ``L``, the abort is honored for
-``a`` from ``c + 1`` (M2 holds the preamble) to ``c + 1 + L``. The next start
-may follow 12 bytes after the /E/, and the deficit is unchanged.
+``a`` from ``c + 1`` (M2 holds the preamble, and the abort word then holds
+0xFFFFFFFF in lanes 0 to 3) to ``c + 1 + L``. The next start may follow 12
+bytes after the /E/, and the deficit is unchanged.
 
 Outputs
 ~~~~~~~
@@ -135,8 +145,9 @@ Outputs
      - M2 holds a word of the speculative frame, from its preamble word
        through the word that holds its /T/ or /E/
    * - ``tx_end_o.valid``
-     - in the cycle the last builder word is in M2 (the commit point), or the
-       cycle M2 holds the abort word, with ``aborted`` set. One pulse a frame
+     - in the cycle the last builder word is in M2 (the commit point), the
+       cycle M2 holds the abort word, or the cycle after a withdrawn start,
+       with ``aborted`` set in the last two cases. One pulse a frame
 
 Receive MAC
 -----------
@@ -210,9 +221,9 @@ Verification
 
 The unit testbench in ``dv/unit/mac`` drives both MACs and a second
 ``yl_mac_rx`` fed from the transmit lane. It draws frames of 1 to 1514
-builder bytes with late merges and aborts (on the preamble, mid-frame, in the
-last cycle that is honored, one cycle too late, and on frames that are not
-speculative), starts each frame as soon as ``start_ok_next`` allows or after
+builder bytes with late merges and aborts (in the start cycle, on the
+preamble, mid-frame, in the last cycle that is honored, one cycle too late,
+and on frames that are not speculative), starts each frame as soon as ``start_ok_next`` allows or after
 a random delay, and resets both MACs in mid-traffic. A table-driven CRC-32,
 written apart from the RTL, checks every FCS. The transmit monitor checks the
 preamble, padding, FCS, /T/, the abort ending, ``tx_end``,
@@ -233,7 +244,9 @@ another random stream (``+variant``).
    * - ``tx_b2b``
      - 800 frames back to back, 30 percent shorter than 73 bytes, late merges
    * - ``tx_spec``
-     - 600 frames, speculative frames with aborts, random start delays
+     - 600 frames, speculative frames with aborts and withdrawn starts, random
+       start delays. Fails unless both a withdrawn start and an abort on the
+       preamble occur
    * - ``rx_mix``
      - 1500 starts with bad FCS, /E/, bad preamble, runts, over-length frames,
        empty frames and control characters in the preamble, at gaps from

@@ -89,6 +89,7 @@ module yl_mac_tx
   logic           open_q;
   logic           spec_q;
   logic           abort_take;
+  logic           withdraw;
   tx_end_t        tx_end_q;
 
   // Gap and deficit idle count
@@ -115,6 +116,9 @@ module yl_mac_tx
   // Take an abort only before the commit point of the speculative frame
   assign abort_take = abort_i && spec_q && open_q;
 
+  // Withdraw a speculative start cancelled in its own cycle, before any of it is sent
+  assign withdraw = abort_i && tx_start_i && tx_start_spec_i;
+
   // Load M1 from the builder, then with padding
   always_comb begin
     m1_valid_d = 1'b0;
@@ -127,7 +131,7 @@ module yl_mac_tx
     pad_d      = pad_q;
     word_index = tx_start_i ? '0 : word_count_q;
 
-    if (abort_take) begin
+    if (abort_take || withdraw) begin
       feed_d = 1'b0;
       pad_d  = 1'b0;
     end else if (tx_start_i || feed_q) begin
@@ -243,7 +247,7 @@ module yl_mac_tx
     if (abort_take) begin
       txd_d = abort_txd;
       txc_d = abort_txc;
-    end else if (tx_start_i) begin
+    end else if (tx_start_i && !withdraw) begin
       txd_d = PREAMBLE_WORD;
       txc_d = 8'h01;
     end else if (m1_valid_q) begin
@@ -270,7 +274,7 @@ module yl_mac_tx
     start_ok_d = start_ok_q;
     wait_d     = wait_q;
     dic_d      = dic_q;
-    if (abort_take) begin
+    if (abort_take || withdraw) begin
       start_ok_d = 1'b1;
       wait_d     = 1'b0;
     end else if (tx_start_i) begin
@@ -291,8 +295,8 @@ module yl_mac_tx
       wait_d     = 1'b0;
     end
 
-    // Clear the deficit once an allowed start slot goes unused
-    if (offered_q && !tx_start_i) dic_d = '0;
+    // Clear the deficit once an allowed start slot goes unused, as a withdrawn start leaves it
+    if (offered_q && (!tx_start_i || withdraw)) dic_d = '0;
   end
 
   // Register control state
@@ -342,7 +346,7 @@ module yl_mac_tx
       if (abort_take) begin
         spec_q <= 1'b1;
         open_q <= 1'b0;
-      end else if (tx_start_i) begin
+      end else if (tx_start_i && !withdraw) begin
         spec_q <= tx_start_spec_i;
         open_q <= 1'b1;
       end else if (m1_valid_q || tail_q) begin
@@ -352,8 +356,8 @@ module yl_mac_tx
         spec_q <= 1'b0;
       end
 
-      tx_end_q.valid   <= abort_take || (m1_valid_q && m1_last_q);
-      tx_end_q.aborted <= abort_take;
+      tx_end_q.valid   <= abort_take || withdraw || (m1_valid_q && m1_last_q);
+      tx_end_q.aborted <= abort_take || withdraw;
     end
   end
 
@@ -383,6 +387,9 @@ module yl_mac_tx
       tx_word_valid_i && tx_word_i.last |-> tx_word_i.keep != 8'h00 && ((tx_word_i.keep + 8'd1) & tx_word_i.keep) == 8'h00,
       clk_i, rst_ni)
   `YL_ASSERT(a_spec_with_start, tx_start_spec_i |-> tx_start_i, clk_i, rst_ni)
+  `YL_ASSERT(a_withdraw_end,
+             withdraw |=> tx_end_q.valid && tx_end_q.aborted && txc_q == 8'hFF && !spec_q,
+             clk_i, rst_ni)
 
   // Late bytes land only on builder bytes held in M1
   `YL_ASSERT(

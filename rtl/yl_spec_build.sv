@@ -16,6 +16,7 @@ module yl_spec_build
     input  logic     [           15:0] mss_i               [NumSessions],
     input  seq_t                       rcv_nxt_i           [NumSessions],
     input  logic     [NumSessions-1:0] vlan_i,
+    input  spec_sched_t                spec_i,
     input  logic                       prep_valid_i,
     input  tx_desc_t                   prep_desc_i,
     output logic                       prep_ready_o,
@@ -25,6 +26,7 @@ module yl_spec_build
     output logic     [   RowAddrW-1:0] tpl_rd_addr_o,
     input  logic     [       RowW-1:0] tpl_rd_data_i,
     input  logic                       tx_start_i,
+    input  logic                       tx_start_spec_i,
     output logic                       tx_word_valid_o,
     output tx_word_t                   tx_word_o,
     output logic                       bank_rd_valid_o,
@@ -132,8 +134,12 @@ module yl_spec_build
   logic ready_q;
   logic slot_busy_q;
   logic accept;
+  logic start;
   logic prep_syn;
   len_t prep_thl;
+
+  // The speculative frame comes from the staging buffer, so the prep slot keeps its frame
+  assign start = tx_start_i && !tx_start_spec_i;
 
   assign prep_ready_o = ready_q && !slot_busy_q;
   assign accept       = prep_valid_i && prep_ready_o;
@@ -308,29 +314,44 @@ module yl_spec_build
 
   assign pre_want = slot_busy_q && (pre_req_q < p_pre_need);
 
-  // Prep slot control
+  // Drop a frame of the armed session, which would carry a stale sequence after the armed frame
+  logic drop_q;
+  logic drop_now;
+  logic prepared;
+
+  assign drop_now = slot_busy_q && !start && spec_i.armed && (p_session_q == spec_i.session);
+  assign prepared = hdr_done_q && (pre_rx_q == p_pre_need);
+
+  // Prep slot control, a dropped frame finishes its reads before the slot is freed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q     <= 1'b0;
       slot_busy_q <= 1'b0;
       stage_q     <= '0;
       hdr_done_q  <= 1'b0;
+      drop_q      <= 1'b0;
     end else begin
       ready_q <= 1'b1;
       stage_q <= {stage_q[3:0], accept};
       if (accept) begin
         slot_busy_q <= 1'b1;
         hdr_done_q  <= 1'b0;
-      end else if (tx_start_i) begin
+        drop_q      <= 1'b0;
+      end else if (start || ((drop_q || drop_now) && prepared)) begin
         slot_busy_q <= 1'b0;
         hdr_done_q  <= 1'b0;
-      end else if (stage_q[4]) begin
-        hdr_done_q <= 1'b1;
+        drop_q      <= 1'b0;
+      end else begin
+        if (stage_q[4]) hdr_done_q <= 1'b1;
+        if (drop_now) drop_q <= 1'b1;
       end
     end
   end
 
-  assign prep_done_o = slot_busy_q && hdr_done_q && (pre_rx_q == p_pre_need);
+  assign prep_done_o = slot_busy_q && prepared && !drop_q && !drop_now;
+
+  logic unused_spec;
+  assign unused_spec = ^{spec_i.reserve, spec_i.go, spec_i.seq, spec_i.len, spec_i.sum};
 
   // Stream state, loaded at the start
   hdr_t                       st_hdr_q;
@@ -400,7 +421,7 @@ module yl_spec_build
       out_q       <= '0;
       st_ack_q    <= '0;
     end else begin
-      if (tx_start_i) begin
+      if (start) begin
         out_valid_q <= 1'b1;
         out_q       <= '{last: 1'b0, keep: 8'hFF, data: p_hdr_q[64+:64]};
         st_ack_q    <= p_fields_q.ack;
@@ -413,7 +434,7 @@ module yl_spec_build
   end
 
   always_ff @(posedge clk_i) begin
-    if (tx_start_i) begin
+    if (start) begin
       st_hdr_q       <= p_hdr_q;
       st_k_q         <= WordIdxW'(2);
       st_last_k_q    <= g_last_k_q;
@@ -433,7 +454,7 @@ module yl_spec_build
         st_half_q <= half_next;
       end
     end
-    if (!tx_start_i) begin
+    if (!start) begin
       if (stream_want && bank_rd_ready_i) begin
         st_req_q <= st_req_q + LineCntW'(1);
       end
@@ -489,7 +510,7 @@ module yl_spec_build
     if (bank_rd_data_valid_i && !rd_tag_stream_q) begin
       pre_line_q[rd_tag_slot_q[0]] <= bank_rd_data_i;
     end
-    if (tx_start_i) begin
+    if (start) begin
       ring_q[0] <= pre_line_q[0];
       ring_q[1] <= pre_line_q[1];
     end else if (bank_rd_data_valid_i && rd_tag_stream_q) begin
@@ -498,8 +519,8 @@ module yl_spec_build
   end
 
   // Word 0 goes out straight from the prep slot in the start cycle
-  assign tx_word_valid_o = tx_start_i || out_valid_q;
-  assign tx_word_o       = tx_start_i ? '{last: 1'b0, keep: 8'hFF, data: p_hdr_q[0+:64]} : out_q;
+  assign tx_word_valid_o = start || out_valid_q;
+  assign tx_word_o       = start ? '{last: 1'b0, keep: 8'hFF, data: p_hdr_q[0+:64]} : out_q;
   assign frame_ack_o     = st_ack_q;
 
 `ifndef SYNTHESIS
@@ -509,8 +530,8 @@ module yl_spec_build
   assign need_line = (half_next - HalfIdxW'(8)) >> 1;
 `endif
 
-  `YL_ASSERT(a_start_prepared, tx_start_i |-> prep_done_o, clk_i, rst_ni)
-  `YL_ASSERT(a_start_idle, tx_start_i |-> !out_valid_q, clk_i, rst_ni)
+  `YL_ASSERT(a_start_prepared, start |-> prep_done_o, clk_i, rst_ni)
+  `YL_ASSERT(a_start_idle, start |-> !out_valid_q, clk_i, rst_ni)
   `YL_ASSERT(a_data_returns, rd_pending_q == bank_rd_data_valid_i, clk_i, rst_ni)
   `YL_ASSERT(
       a_line_present,
@@ -518,7 +539,8 @@ module yl_spec_build
       clk_i, rst_ni)
   `YL_ASSERT(a_stream_lines_done, out_valid_q && out_q.last |-> st_req_q == st_lines_q, clk_i,
              rst_ni)
-  `YL_ASSERT(a_prep_slot_free, prep_valid_i && prep_ready_o |-> !tx_start_i, clk_i, rst_ni)
+  `YL_ASSERT(a_prep_slot_free, prep_valid_i && prep_ready_o |-> !start, clk_i, rst_ni)
+  `YL_ASSERT(a_no_start_dropped, start |-> !drop_q && !drop_now, clk_i, rst_ni)
   `YL_ASSERT_KNOWN(a_word_known, tx_word_valid_o, clk_i, rst_ni)
   `YL_ASSERT(a_word_data_known, tx_word_valid_o |-> !$isunknown(tx_word_o), clk_i, rst_ni)
 

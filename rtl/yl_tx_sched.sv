@@ -13,6 +13,7 @@ module yl_tx_sched
     input  logic                           tick_i,
     input  global_cfg_t                    cfg_i,
     input  cmd_t                           cmd_i,
+    input  kill_t                          kill_i,
     input  sess_status_t                   status_i       [NumSessions],
     input  logic         [NumSessions-1:0] data_req_i,
     input  logic         [NumSessions-1:0] ctl_req_i,
@@ -112,17 +113,48 @@ module yl_tx_sched
     end
   end
 
+  // Sessions held back: killed ones until their next OPEN, the armed one while it is staged
+  logic [NumSessions-1:0] killed_q;
+  logic [NumSessions-1:0] kill_now;
+  logic [NumSessions-1:0] killed;
+  logic [NumSessions-1:0] armed_mask;
+  logic [NumSessions-1:0] ctl_rst;
+  logic [NumSessions-1:0] open_now;
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      kill_now[s]   = kill_i.valid && (kill_i.session == session_t'(s));
+      armed_mask[s] = spec_i.armed && (spec_i.session == session_t'(s));
+      ctl_rst[s]    = ctl_kind_q[s] == CTL_RST;
+      open_now[s]   = cmd_i.valid && (cmd_i.op == CMD_OPEN) && (cmd_i.session == session_t'(s));
+    end
+  end
+
+  assign killed = killed_q | kill_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      killed_q <= '0;
+    end else begin
+      killed_q <= (killed_q & ~open_now) | kill_now;
+    end
+  end
+
   // Eligibility
   logic [  NumSessions-1:0] in_flight_q;
+  logic [  NumSessions-1:0] spec_flight_mask;
+  logic [  NumSessions-1:0] busy;
   logic [RtxHoldCycles-1:0] rtx_hold_q;
   logic [  NumSessions-1:0] data_elig;
   logic [  NumSessions-1:0] ctl_elig;
   logic                     rtx_elig;
 
-  assign data_elig = data_req_q & ~in_flight_q & hdr_valid_i;
-  assign ctl_elig = ctl_req_q & ~in_flight_q & hdr_valid_i;
+  assign busy = in_flight_q | spec_flight_mask;
+  assign data_elig = data_req_q & ~busy & hdr_valid_i & ~killed & ~armed_mask;
+  assign ctl_elig = ctl_req_q & ~busy & hdr_valid_i & ~(killed & ~ctl_rst) & ~armed_mask;
   assign rtx_elig  = rtx_req_valid_q && (rtx_hold_q == '0)
-                  && !in_flight_q[rtx_req_q.session] && hdr_valid_i[rtx_req_q.session];
+                  && !busy[rtx_req_q.session] && hdr_valid_i[rtx_req_q.session]
+                  && !killed[rtx_req_q.session] && !armed_mask[rtx_req_q.session];
 
   // Pick one session per class
   session_t data_ptr_q;
@@ -163,9 +195,13 @@ module yl_tx_sched
   tx_desc_t                  prep_desc_q;
   logic                      prep_valid_q;
 
-  assign class_has[SlotRtx]      = rtx_pick_q;
-  assign class_has[SlotData]     = data_pick_q.found;
-  assign class_has[SlotCtrl]     = ctl_pick_q.found;
+  // Drop picks made before a kill of their session became visible. A pick made the cycle before
+  // an arm still wins, because masking it here could keep a class from ever winning, and the
+  // builder drops that frame.
+  assign class_has[SlotRtx] = rtx_pick_q && !killed[rtx_req_q.session];
+  assign class_has[SlotData] = data_pick_q.found && !killed[data_pick_q.session];
+  assign class_has[SlotCtrl] = ctl_pick_q.found
+                            && !(killed[ctl_pick_q.session] && !ctl_rst[ctl_pick_q.session]);
   assign class_session[SlotRtx]  = rtx_req_q.session;
   assign class_session[SlotData] = data_pick_q.session;
   assign class_session[SlotCtrl] = ctl_pick_q.session;
@@ -289,21 +325,37 @@ module yl_tx_sched
   assign prep_valid_o = prep_valid_q;
   assign prep_desc_o  = prep_desc_q;
 
-  // Grant register
+  // Grant register, the committed speculative frame first
   logic   tx_start_q;
+  logic   tx_start_spec_q;
+  logic   spec_grant;
+  logic   ord_grant;
+  logic   slot_full_q;
+  logic   slot_drop;
   logic   wire_busy_q;
   frame_t held_desc_q;
   frame_t wire_desc_q;
 
+  assign spec_grant = spec_i.go && start_ok_next_i && !tx_start_q;
+  assign ord_grant  = start_ok_next_i && prep_done_i && !tx_start_q && !spec_i.go
+                   && !spec_i.reserve;
+
+  // The builder frees its slot without a start only when it drops a frame of the armed session
+  assign slot_drop = slot_full_q && prep_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tx_start_q  <= 1'b0;
-      wire_busy_q <= 1'b0;
-      held_desc_q <= '0;
-      wire_desc_q <= '0;
+      tx_start_q      <= 1'b0;
+      tx_start_spec_q <= 1'b0;
+      slot_full_q     <= 1'b0;
+      wire_busy_q     <= 1'b0;
+      held_desc_q     <= '0;
+      wire_desc_q     <= '0;
     end else begin
-      tx_start_q <= start_ok_next_i && prep_done_i && !tx_start_q;
+      tx_start_q      <= spec_grant || ord_grant;
+      tx_start_spec_q <= spec_grant;
       if (prep_valid_q && prep_ready_i) begin
+        slot_full_q <= 1'b1;
         held_desc_q <= '{
             cls: prep_desc_q.cls,
             kind: prep_desc_q.kind,
@@ -311,9 +363,17 @@ module yl_tx_sched
             seq: prep_desc_q.seq,
             len: prep_desc_q.len
         };
+      end else if ((tx_start_q && !tx_start_spec_q) || slot_drop) begin
+        slot_full_q <= 1'b0;
       end
       if (tx_start_q) begin
-        wire_desc_q <= held_desc_q;
+        wire_desc_q <= tx_start_spec_q ? frame_t'{
+            cls: CLS_SPEC,
+            kind: CTL_ACK,
+            session: spec_i.session,
+            seq: spec_i.seq,
+            len: spec_i.len
+        } : held_desc_q;
       end
       if (tx_start_q) begin
         wire_busy_q <= 1'b1;
@@ -323,10 +383,8 @@ module yl_tx_sched
     end
   end
 
-  assign tx_start_o = tx_start_q;
-
-  // Armed class not built yet: no speculative grant
-  assign tx_start_spec_o = 1'b0;
+  assign tx_start_o      = tx_start_q;
+  assign tx_start_spec_o = tx_start_spec_q;
 
   // Send note at the commit point
   always_comb begin
@@ -343,7 +401,10 @@ module yl_tx_sched
 
   // In-flight bits, cleared once the note reaches the request registers
   logic     clear_valid_q;
+  logic     clear_spec_q;
   session_t clear_session_q;
+  logic     spec_flight_q;
+  session_t spec_flight_session_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,8 +414,13 @@ module yl_tx_sched
     end else begin
       clear_valid_q   <= tx_end_i.valid;
       clear_session_q <= wire_desc_q.session;
-      if (clear_valid_q) begin
+      if (clear_valid_q && !clear_spec_q) begin
         in_flight_q[clear_session_q] <= 1'b0;
+      end
+
+      // A dropped frame changed nothing, so its session is free at once
+      if (slot_drop) begin
+        in_flight_q[held_desc_q.session] <= 1'b0;
       end
       if (decide) begin
         in_flight_q[win_session] <= 1'b1;
@@ -362,21 +428,89 @@ module yl_tx_sched
     end
   end
 
-  assign in_flight_o = in_flight_q;
+  // Keep the speculative frame apart, so an ordinary note of its session cannot clear it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_spec_q          <= 1'b0;
+      spec_flight_q         <= 1'b0;
+      spec_flight_session_q <= '0;
+    end else begin
+      clear_spec_q <= wire_desc_q.cls == CLS_SPEC;
+      if (spec_grant) begin
+        spec_flight_q         <= 1'b1;
+        spec_flight_session_q <= spec_i.session;
+      end else if (clear_valid_q && clear_spec_q) begin
+        spec_flight_q <= 1'b0;
+      end
+    end
+  end
 
-  // Inputs kept for the armed class and port reservation
-  logic unused_spec;
-  assign unused_spec = ^{tick_i, cfg_i, spec_i};
+  always_comb begin
+    spec_flight_mask = '0;
+    spec_flight_mask[spec_flight_session_q] = spec_flight_q;
+  end
+
+  assign in_flight_o = in_flight_q | spec_flight_mask;
+
+  // Killed sessions whose RST has started since their last OPEN
+  logic     [NumSessions-1:0] rst_started_q;
+  session_t                   start_session;
+
+  assign start_session = tx_start_spec_q ? spec_i.session : held_desc_q.session;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_started_q <= '0;
+    end else begin
+      rst_started_q <= rst_started_q & ~open_now;
+      if (tx_start_q && !tx_start_spec_q && held_desc_q.cls == CLS_CTRL
+          && held_desc_q.kind == CTL_RST && killed_q[held_desc_q.session]) begin
+        rst_started_q[held_desc_q.session] <= 1'b1;
+      end
+    end
+  end
+
+  // Reservation limit and configuration are applied by the builder
+  logic unused_cfg;
+  assign unused_cfg = ^{tick_i, cfg_i, spec_i.sum};
 
   `YL_ASSERT(a_grant_once, tx_start_q |=> !tx_start_q, clk_i, rst_ni)
-  `YL_ASSERT(a_grant_prepared, tx_start_q |-> $past(prep_done_i && start_ok_next_i), clk_i, rst_ni)
+  `YL_ASSERT(a_grant_prepared,
+             tx_start_q && !tx_start_spec_q |-> $past(prep_done_i && start_ok_next_i), clk_i,
+             rst_ni)
   `YL_ASSERT(a_grant_idle_wire, tx_start_q |-> !wire_busy_q || tx_end_i.valid, clk_i, rst_ni)
   `YL_ASSERT(a_end_on_wire, tx_end_i.valid |-> wire_busy_q, clk_i, rst_ni)
-  `YL_ASSERT(a_decide_not_in_flight, decide |-> !in_flight_q[win_session], clk_i, rst_ni)
+  `YL_ASSERT(a_decide_not_in_flight, decide |-> !busy[win_session], clk_i, rst_ni)
   `YL_ASSERT(a_prep_hold, prep_valid_q && !prep_ready_i |=> prep_valid_q && $stable(prep_desc_q),
              clk_i, rst_ni)
   `YL_ASSERT(a_pop_valid, rtx_req_pop_o |-> rtx_req_valid_q, clk_i, rst_ni)
-  `YL_ASSERT_KNOWN(a_out_known, {prep_valid_o, tx_start_o, rtx_req_pop_o, tx_note_o.valid}, clk_i,
-                   rst_ni)
+  `YL_ASSERT(a_slot_one_frame, prep_valid_q && prep_ready_i |-> !slot_full_q, clk_i, rst_ni)
+
+  // Armed class
+  `YL_ASSERT(a_spec_grant, tx_start_spec_q |-> tx_start_q && $past(spec_i.go && start_ok_next_i),
+             clk_i, rst_ni)
+  `YL_ASSERT(a_go_first, spec_grant |=> tx_start_spec_q, clk_i, rst_ni)
+  `YL_ASSERT(a_go_armed, spec_i.go && !tx_start_q |-> spec_i.armed, clk_i, rst_ni)
+  `YL_ASSERT(a_reserve_blocks, tx_start_q && !tx_start_spec_q |-> !$past(spec_i.reserve), clk_i,
+             rst_ni)
+  `YL_ASSERT(a_no_decide_armed, decide |-> !$past(spec_i.armed) || $past(spec_i.session) != win_session,
+             clk_i, rst_ni)
+  `YL_ASSERT(a_armed_not_granted, ord_grant |-> !(spec_i.armed && held_desc_q.session == spec_i.session),
+             clk_i, rst_ni)
+
+  // Arms are refused for unsent data and retransmissions, so only a pure ACK or a probe is dropped
+  `YL_ASSERT(a_drop_control,
+             slot_drop |-> held_desc_q.cls == CLS_CTRL && (held_desc_q.kind == CTL_ACK || held_desc_q.kind == CTL_PROBE),
+             clk_i, rst_ni)
+
+  // Kill: nothing of the session follows its RST until the next OPEN
+  `YL_ASSERT(a_killed_rst_only,
+             decide && killed_q[win_session] |-> class_win[SlotCtrl] && ctl_rst[win_session],
+             clk_i, rst_ni)
+  `YL_ASSERT_NEVER(a_silent_after_rst, tx_start_q && rst_started_q[start_session], clk_i, rst_ni)
+
+  `YL_ASSERT_KNOWN(a_out_known,
+                   {prep_valid_o, tx_start_o, tx_start_spec_o, rtx_req_pop_o, tx_note_o.valid},
+                   clk_i, rst_ni)
 
 endmodule

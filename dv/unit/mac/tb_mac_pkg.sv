@@ -326,6 +326,11 @@ package tb_mac_pkg;
     function bit abort_honored();
       return spec && abort_offset >= 1 && abort_offset <= last_word() + 1;
     endfunction
+
+    // A cancel in the start cycle withdraws the frame before its preamble
+    function bit withdrawn();
+      return spec && abort_offset == 0;
+    endfunction
   endclass
 
   // Draw builder frames
@@ -407,6 +412,8 @@ package tb_mac_pkg;
     bit             ok_prev2;
     int             delay;
     int             frames_started;
+    int             withdrawals;
+    bit             after_withdraw;
     int             abort_counts[string];
 
     function new(virtual mac_if vif, test_cfg cfg);
@@ -430,6 +437,7 @@ package tb_mac_pkg;
       ends.delete();
       ok_prev  = 1'b0;
       ok_prev2 = 1'b0;
+      after_withdraw = 1'b0;
     endfunction
 
     function void present(int word, bit start);
@@ -474,16 +482,20 @@ package tb_mac_pkg;
       if (ok_prev && pending.size() > 0 && delay == 0) begin
         current = pending.pop_front();
         current.start_cycle = cycle;
-        current.earliest = !ok_prev2;
-        current.aborted = current.abort_honored();
+
+        // The slot of a withdrawn start goes unused, so the next gap is longer and the deficit clears
+        current.earliest = !ok_prev2 && !after_withdraw;
+        after_withdraw = current.withdrawn();
+        current.aborted = current.abort_honored() || current.withdrawn();
         current.sent_words = current.aborted ? current.abort_offset - 1 : current.last_word() + 1;
         if (current.aborted) ends.push_back('{cycle + current.abort_offset + 1, 1'b1});
         else ends.push_back('{cycle + current.last_word() + 2, 1'b0});
-        started.push_back(current);
+        if (current.withdrawn()) withdrawals++;
+        else started.push_back(current);
         frames_started++;
         if (current.abort_offset >= 0) begin
           if (!current.spec) abort_counts["ignored, not speculative"]++;
-          else if (current.abort_offset == 0) abort_counts["ignored, start cycle"]++;
+          else if (current.abort_offset == 0) abort_counts["withdrawn in the start cycle"]++;
           else if (current.abort_offset == 1) abort_counts["on the preamble"]++;
           else if (current.abort_offset == current.last_word() + 1) abort_counts["last chance"]++;
           else if (current.abort_offset == current.last_word() + 2) abort_counts["too late"]++;
@@ -997,6 +1009,10 @@ package tb_mac_pkg;
       end
       foreach (tx_drv.abort_counts[kind]) begin
         $display("[tx] aborts %s: %0d", kind, tx_drv.abort_counts[kind]);
+      end
+      if (cfg.name == "tx_spec" && (!tx_drv.abort_counts.exists("withdrawn in the start cycle") ||
+                                    !tx_drv.abort_counts.exists("on the preamble"))) begin
+        fail("no withdrawn start or no abort on the preamble");
       end
       tx_mon.finish();
       rx_mon.finish();

@@ -18,6 +18,7 @@ module tb_tx;
       .tick_i         (1'b0),
       .cfg_i          (vif.cfg),
       .cmd_i          (vif.cmd),
+      .kill_i         ('0),
       .status_i       (vif.status),
       .data_req_i     (vif.data_req),
       .ctl_req_i      (vif.ctl_req),

@@ -139,6 +139,7 @@ package tb_tx_pkg;
     refuse_e         strat_want       [          $];
     session_t        strat_sess       [          $];
     int              tpl_due          [          $];
+    bit              tpl_bad;
     bit              strat_hold;
     strat_req_t      strat_cur;
 
@@ -445,8 +446,9 @@ package tb_tx_pkg;
       vif.strat_valid = strat_hold;
       vif.strat_req = strat_cur;
       vif.tpl_wr = '0;
-      if (chance(tc.p_strat))
-        vif.tpl_wr = '{valid: 1'b1, addr: 13'($urandom()), data: $urandom()};
+      // One template write at a time, and none sets VALID, so every ARM still finds no template
+      if (chance(tc.p_strat) && tpl_due.size() == 0)
+        vif.tpl_wr = '{valid: 1'b1, addr: 13'($urandom()), data: $urandom() & ~32'd1};
     endtask
 
     // Check and account for the outputs of this cycle
@@ -506,7 +508,7 @@ package tb_tx_pkg;
     function void check_spec_idle();
       if (vif.spec_busy != '0 || vif.cap_wr.valid || vif.spec_commit.valid
           || vif.late_merge.mask != '0 || vif.mac_abort || vif.tx_start_spec
-          || vif.spec_sched.armed || vif.spec_sched.fire)
+          || vif.spec_sched.armed || vif.spec_sched.go)
         fail("speculative output active");
     endfunction
 
@@ -548,9 +550,12 @@ package tb_tx_pkg;
       end else if (vif.spec_evt.valid) begin
         fail("arm refusal event without a response");
       end
-      if (vif.tpl_wr.valid) tpl_due.push_back(cycle + 1);
+      if (vif.tpl_wr.valid) begin
+        tpl_due.push_back(cycle + 64);
+        tpl_bad = !vif.tpl_wr.addr[12] && vif.tpl_wr.addr[4:3] == 2'b11;
+      end
       if (vif.tpl_rsp.valid) begin
-        if (tpl_due.size() == 0 || tpl_due[0] != cycle || vif.tpl_rsp.err)
+        if (tpl_due.size() == 0 || vif.tpl_rsp.err != tpl_bad)
           fail("template write response");
         void'(tpl_due.pop_front());
       end else if (tpl_due.size() > 0 && tpl_due[0] <= cycle) begin

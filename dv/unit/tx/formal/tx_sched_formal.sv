@@ -20,7 +20,13 @@ module tx_sched_formal
     input logic               prep_delay_i,
     input seq_t               frame_ack_i,
     input logic               start_ok_next_i,
-    input logic               tx_end_i
+    input logic               tx_end_i,
+    input logic               spec_armed_i,
+    input logic               spec_reserve_i,
+    input logic               spec_go_i,
+    input logic               spec_session_i,
+    input logic               kill_valid_i,
+    input logic               kill_session_i
 );
 
   localparam int unsigned NumSessions = 2;
@@ -43,6 +49,19 @@ module tx_sched_formal
   tx_note_t                       tx_note;
   logic         [NumSessions-1:0] in_flight;
   tx_end_t                        tx_end;
+  spec_sched_t                    spec;
+  kill_t                          kill;
+
+  assign spec = '{
+          armed: spec_armed_i,
+          reserve: spec_reserve_i,
+          go: spec_go_i,
+          session: session_t'(spec_session_i),
+          seq: '0,
+          len: '0,
+          sum: '0
+      };
+  assign kill = '{valid: kill_valid_i, session: session_t'(kill_session_i)};
 
   assign status[0]     = status_0_i;
   assign status[1]     = status_1_i;
@@ -62,6 +81,7 @@ module tx_sched_formal
       .tick_i         (1'b0),
       .cfg_i          ('0),
       .cmd_i          ('0),
+      .kill_i         (kill),
       .status_i       (status),
       .data_req_i     (data_req_i),
       .ctl_req_i      (ctl_req_i),
@@ -72,7 +92,7 @@ module tx_sched_formal
       .rtx_req_i      (rtx_req_i),
       .rtx_req_pop_o  (rtx_req_pop),
       .hdr_valid_i    ('1),
-      .spec_i         ('0),
+      .spec_i         (spec),
       .prep_valid_o   (prep_valid),
       .prep_desc_o    (prep_desc),
       .prep_ready_i   (prep_ready),
@@ -95,26 +115,39 @@ module tx_sched_formal
     if (!started_q) assume (!rst_ni);
   end
 
-  // Builder and MAC models
-  logic slot_busy_q;
-  logic wire_busy_q;
-  logic past_valid_q;
-  logic hs;
+  // Builder and MAC models, the builder drops a frame of the armed session
+  logic     slot_busy_q;
+  session_t slot_session_q;
+  logic     slot_rst_q;
+  logic     wire_busy_q;
+  logic     past_valid_q;
+  logic     hs;
+  logic     ord_start;
+  logic     drop;
 
   assign hs         = prep_valid && prep_ready;
+  assign ord_start  = tx_start && !tx_start_spec;
+  assign drop       = slot_busy_q && spec.armed && spec.session == slot_session_q && !ord_start;
   assign prep_ready = !slot_busy_q;
-  assign prep_done  = slot_busy_q && !prep_delay_i;
+  assign prep_done  = slot_busy_q && !prep_delay_i && !drop;
   assign tx_end     = '{valid: tx_end_i, aborted: 1'b0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_busy_q  <= 1'b0;
-      wire_busy_q  <= 1'b0;
-      past_valid_q <= 1'b0;
+      slot_busy_q    <= 1'b0;
+      slot_session_q <= '0;
+      slot_rst_q     <= 1'b0;
+      wire_busy_q    <= 1'b0;
+      past_valid_q   <= 1'b0;
     end else begin
       past_valid_q <= 1'b1;
-      if (hs) slot_busy_q <= 1'b1;
-      else if (tx_start) slot_busy_q <= 1'b0;
+      if (hs) begin
+        slot_busy_q    <= 1'b1;
+        slot_session_q <= prep_desc.session;
+        slot_rst_q     <= prep_desc.cls == CLS_CTRL && prep_desc.kind == CTL_RST;
+      end else if (ord_start || drop) begin
+        slot_busy_q <= 1'b0;
+      end
       if (tx_start) wire_busy_q <= 1'b1;
       else if (tx_end_i) wire_busy_q <= 1'b0;
     end
@@ -132,6 +165,73 @@ module tx_sched_formal
   for (genvar s = 0; s < NumSessions; s++) begin : g_note
     assign data_note[s] = tx_note.valid && tx_note.session == session_t'(s) && tx_note.cls == CLS_DATA;
     assign ctl_note[s] = tx_note.valid && tx_note.session == session_t'(s) && tx_note.cls == CLS_CTRL;
+  end
+
+  // Speculative request history and killed sessions
+  logic     [2:0] armed_q;
+  session_t       armed_session_q[3];
+  logic           reserve_q;
+  logic           go_ok_q;
+  logic     [1:0] killed_q;
+  logic     [1:0] killed_old_q;
+  logic     [1:0] kill_now;
+  logic     [1:0] rst_started_q;
+  logic     [1:0] rst_noted_q;
+  logic     [1:0] busy_data_q;
+  logic           rtx_offered_q;
+  logic           wire_spec_q;
+  logic           spec_on_q;
+  logic     [2:0] spec_tail_q;
+  session_t       spec_sess_q;
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_kill
+    assign kill_now[s] = kill.valid && kill.session == session_t'(s);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q       <= '0;
+      reserve_q     <= 1'b0;
+      go_ok_q       <= 1'b0;
+      killed_q      <= '0;
+      killed_old_q  <= '0;
+      rst_started_q <= '0;
+      rst_noted_q   <= '0;
+      busy_data_q   <= '0;
+      rtx_offered_q <= 1'b0;
+      wire_spec_q   <= 1'b0;
+      spec_on_q     <= 1'b0;
+      spec_tail_q   <= '0;
+      spec_sess_q   <= '0;
+      for (int i = 0; i < 3; i++) armed_session_q[i] <= '0;
+    end else begin
+      armed_q            <= {armed_q[1:0], spec.armed};
+      armed_session_q[0] <= spec.session;
+      armed_session_q[1] <= armed_session_q[0];
+      armed_session_q[2] <= armed_session_q[1];
+      reserve_q          <= spec.reserve;
+      go_ok_q            <= spec.go && start_ok_next_i;
+      killed_q           <= killed_q | kill_now;
+      killed_old_q       <= killed_q;
+      if (ord_start && slot_rst_q) rst_started_q[slot_session_q] <= 1'b1;
+      rtx_offered_q <= rtx_req_valid_i;
+
+      // One speculative frame at a time, from its start to its end
+      if (tx_start) wire_spec_q <= tx_start_spec;
+      spec_tail_q <= {spec_tail_q[1:0], tx_end_i && wire_spec_q};
+      if (tx_start_spec) begin
+        spec_on_q   <= 1'b1;
+        spec_sess_q <= spec.session;
+      end else if (tx_end_i && wire_spec_q) begin
+        spec_on_q <= 1'b0;
+      end
+      if (rtx_req_pop) busy_data_q[rtx_req_q.session] <= 1'b1;
+      if (hs && prep_desc.cls inside {CLS_DATA, CLS_RTX}) busy_data_q[prep_desc.session] <= 1'b1;
+      if (tx_note.valid && tx_note.cls inside {CLS_DATA, CLS_RTX}) busy_data_q[tx_note.session] <= 1'b0;
+      if (tx_note.valid && tx_note.cls == CLS_CTRL && tx_note.kind == CTL_RST) begin
+        rst_noted_q[tx_note.session] <= 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -160,6 +260,30 @@ module tx_sched_formal
       assume (!(start_ok_next_i && wire_busy_q));
       assume (!(tx_end_i && (!wire_busy_q || tx_start)));
       assume (rtx_req_i.session < session_t'(NumSessions));
+
+      // Arms follow the arm checks: a session with data or a retransmission pending is refused,
+      // and the check pipeline leaves two cycles between a disarm and the next arm
+      if (spec.armed && !armed_q[0]) begin
+        assume (!armed_q[1] && !data_req_i[spec.session] && !busy_data_q[spec.session]);
+        assume (!spec_on_q);
+        assume (!(rtx_req_valid_i && rtx_req_i.session == spec.session));
+        assume (!(rtx_offered_q && rtx_req_q.session == spec.session));
+      end
+      assume (!(spec.armed && data_req_i[spec.session]));
+      assume (!(spec.armed && rtx_req_valid_i && rtx_req_i.session == spec.session));
+
+      // The builder keeps the armed session until the frame starts, and a kill disarms it
+      assume (!(spec.go && !tx_start && !spec.armed));
+      assume (!((armed_q[0] || go_ok_q) && (spec.armed || spec.go || tx_start_spec)
+                && spec.session != armed_session_q[0]));
+      assume (!(spec.go && (killed_q[spec.session] || kill_now[spec.session])));
+
+      // Only a killed session owes an RST, and nothing once its RST is sent
+      for (int s = 0; s < NumSessions; s++) begin
+        assume (!(ctl_kind[s] == CTL_RST && !killed_q[s] && !kill_now[s]));
+        assume (!(ctl_req_i[s] && (killed_q[s] || kill_now[s]) && ctl_kind[s] != CTL_RST));
+        assume (!(ctl_req_i[s] && rst_noted_q[s]));
+      end
     end
   end
 
@@ -184,8 +308,17 @@ module tx_sched_formal
     logic ctl_waiting;
     logic served;
 
-    assign data_waiting  = data_req_i[s] && !granted_q[s];
-    assign ctl_waiting   = ctl_req_i[s] && !granted_q[s];
+    logic armed_here;
+    logic killed_here;
+
+    // Requests of the armed session and of a killed one, other than its RST, do not wait.
+    // Nor do those of a session whose speculative frame is in flight.
+    assign armed_here   = (spec.armed && spec.session == session_t'(s))
+                       || ((spec_on_q || spec_tail_q != '0) && spec_sess_q == session_t'(s));
+    assign killed_here  = killed_q[s] || kill_now[s];
+    assign data_waiting = data_req_i[s] && !granted_q[s] && !armed_here && !killed_here;
+    assign ctl_waiting  = ctl_req_i[s] && !granted_q[s] && !armed_here
+                       && !(killed_here && ctl_kind[s] != CTL_RST);
     assign served        = hs && prep_desc.session == session_t'(s);
     assign data_ready[s] = data_run_q[s] >= 4'(Settle);
     assign ctl_ready[s]  = ctl_run_q[s] >= 4'(Settle);
@@ -199,7 +332,9 @@ module tx_sched_formal
         ctl_wait_q[s]  <= '0;
       end else begin
         if (served) granted_q[s] <= 1'b1;
-        else if (tx_note.valid && tx_note.session == session_t'(s)) granted_q[s] <= 1'b0;
+        else if (tx_note.valid && tx_note.session == session_t'(s) && tx_note.cls != CLS_SPEC)
+          granted_q[s] <= 1'b0;
+        else if (drop && slot_session_q == session_t'(s)) granted_q[s] <= 1'b0;
 
         data_run_q[s] <= !data_waiting ? '0 : data_ready[s] ? data_run_q[s] : data_run_q[s] + 4'd1;
         ctl_run_q[s]  <= !ctl_waiting ? '0 : ctl_ready[s] ? ctl_run_q[s] : ctl_run_q[s] + 4'd1;
@@ -242,6 +377,29 @@ module tx_sched_formal
     if (rst_ni && past_valid_q) begin
       assert (data_class_wait_q <= 5'(ClassBound));
       assert (ctl_class_wait_q <= 5'(ClassBound));
+    end
+  end
+
+  // Armed class and kill
+  logic     start_prev_q;
+  session_t start_session;
+
+  assign start_session = tx_start_spec ? spec.session : slot_session_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) start_prev_q <= 1'b0;
+    else start_prev_q <= tx_start;
+  end
+
+  always_comb begin
+    if (rst_ni && past_valid_q) begin
+      assert (!(ord_start && reserve_q));
+      assert (!(tx_start_spec && !go_ok_q));
+      assert (!(go_ok_q && !start_prev_q && !tx_start_spec));
+      assert (!(hs && armed_q[2] && armed_session_q[2] == prep_desc.session));
+      assert (!(hs && killed_old_q[prep_desc.session] &&
+                !(prep_desc.cls == CLS_CTRL && prep_desc.kind == CTL_RST)));
+      assert (!(tx_start && rst_started_q[start_session]));
     end
   end
 

@@ -1,0 +1,687 @@
+// Scheduler and MAC directed testbench
+
+module tb_sched;
+  import yl_pkg::*;
+
+  localparam int unsigned Sessions = 4;
+  localparam int unsigned RowW = 256;
+  localparam int unsigned RowAddrW = SESSION_W + 1;
+  localparam seq_t SpecAck = 32'h5EED_0A11;
+  localparam seq_t SpecSeq = 32'h0001_2000;
+  localparam len_t SpecLen = 16'd40;
+  localparam int SpecWords = 12;
+  localparam int Timeout = 4000;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Inputs of the scheduler
+  logic                          rst_n;
+  global_cfg_t                   cfg;
+  cmd_t                          cmd;
+  kill_t                         kill;
+  sess_status_t                  status       [Sessions];
+  logic         [  Sessions-1:0] data_req;
+  logic         [  Sessions-1:0] ctl_req;
+  ctl_kind_e                     ctl_kind     [Sessions];
+  len_t                          unsent_len   [Sessions];
+  csum_t                         unsent_sum   [Sessions];
+  logic                          rtx_req_valid;
+  tx_desc_t                      rtx_req;
+  logic                          rtx_req_pop;
+  spec_sched_t                   spec;
+  logic                          mac_abort;
+
+  // Scheduler, builder and MAC signals
+  logic                          prep_valid;
+  tx_desc_t                      prep_desc;
+  logic                          prep_ready;
+  logic                          prep_done;
+  seq_t                          build_ack;
+  seq_t                          frame_ack;
+  logic                          tx_start;
+  logic                          tx_start_spec;
+  tx_note_t                      tx_note;
+  logic         [  Sessions-1:0] in_flight;
+  logic                          start_ok_next;
+  logic                          spec_on_wire;
+  tx_end_t                       tx_end;
+  logic                          build_valid;
+  tx_word_t                      build_word;
+  logic                          word_valid;
+  tx_word_t                      word;
+  logic                          tpl_rd_req;
+  logic         [  RowAddrW-1:0] tpl_rd_addr;
+  logic         [      RowW-1:0] tpl_rd_data;
+  logic                          bank_rd_valid;
+  bank_rd_t                      bank_rd;
+  logic                          bank_rd_data_valid;
+  logic         [          63:0] txd;
+  logic         [           7:0] txc;
+  logic         [          15:0] mss          [Sessions];
+  seq_t                          rcv_nxt      [Sessions];
+
+  for (genvar s = 0; s < Sessions; s++) begin : g_sess
+    assign mss[s]     = 16'd1460;
+    assign rcv_nxt[s] = status[s].rcv_nxt;
+  end
+
+  yl_tx_sched #(
+      .NumSessions(Sessions)
+  ) u_sched (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .tick_i         (1'b0),
+      .cfg_i          (cfg),
+      .cmd_i          (cmd),
+      .kill_i         (kill),
+      .status_i       (status),
+      .data_req_i     (data_req),
+      .ctl_req_i      (ctl_req),
+      .ctl_kind_i     (ctl_kind),
+      .unsent_len_i   (unsent_len),
+      .unsent_sum_i   (unsent_sum),
+      .rtx_req_valid_i(rtx_req_valid),
+      .rtx_req_i      (rtx_req),
+      .rtx_req_pop_o  (rtx_req_pop),
+      .hdr_valid_i    ('1),
+      .spec_i         (spec),
+      .prep_valid_o   (prep_valid),
+      .prep_desc_o    (prep_desc),
+      .prep_ready_i   (prep_ready),
+      .prep_done_i    (prep_done),
+      .frame_ack_i    (frame_ack),
+      .start_ok_next_i(start_ok_next),
+      .tx_end_i       (tx_end),
+      .tx_start_o     (tx_start),
+      .tx_start_spec_o(tx_start_spec),
+      .tx_note_o      (tx_note),
+      .in_flight_o    (in_flight)
+  );
+
+  yl_spec_build #(
+      .NumSessions(Sessions)
+  ) u_build (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .rcv_wnd_i           (16'd8192),
+      .rcv_wscale_i        (4'd0),
+      .mss_i               (mss),
+      .rcv_nxt_i           (rcv_nxt),
+      .vlan_i              ('0),
+      .spec_i              (spec),
+      .prep_valid_i        (prep_valid),
+      .prep_desc_i         (prep_desc),
+      .prep_ready_o        (prep_ready),
+      .prep_done_o         (prep_done),
+      .frame_ack_o         (build_ack),
+      .tpl_rd_req_o        (tpl_rd_req),
+      .tpl_rd_addr_o       (tpl_rd_addr),
+      .tpl_rd_data_i       (tpl_rd_data),
+      .tx_start_i          (tx_start),
+      .tx_start_spec_i     (tx_start_spec),
+      .tx_word_valid_o     (build_valid),
+      .tx_word_o           (build_word),
+      .bank_rd_valid_o     (bank_rd_valid),
+      .bank_rd_o           (bank_rd),
+      .bank_rd_ready_i     (1'b1),
+      .bank_rd_data_valid_i(bank_rd_data_valid),
+      .bank_rd_data_i      ('0)
+  );
+
+  yl_mac_tx u_mac (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .tx_start_i     (tx_start),
+      .tx_start_spec_i(tx_start_spec),
+      .tx_word_valid_i(word_valid),
+      .tx_word_i      (word),
+      .late_merge_i   ('0),
+      .abort_i        (mac_abort),
+      .start_ok_next_o(start_ok_next),
+      .spec_on_wire_o (spec_on_wire),
+      .tx_end_o       (tx_end),
+      .xgmii_txd_o    (txd),
+      .xgmii_txc_o    (txc)
+  );
+
+  // Template rows and bank lines answer in the next cycle, all zero but the row address
+  always_ff @(posedge clk) begin
+    if (tpl_rd_req) tpl_rd_data <= {{(RowW - RowAddrW) {1'b0}}, tpl_rd_addr} << 32;
+    bank_rd_data_valid <= rst_n && bank_rd_valid;
+  end
+
+  // Stand-in for the staging buffer: SpecWords words from the speculative start
+  int   spec_index_q;
+  logic spec_feed_q;
+  logic spec_frame_q;
+  logic spec_valid;
+
+  assign spec_valid = tx_start_spec || spec_feed_q;
+  assign word_valid = spec_valid || build_valid;
+  always_comb begin
+    word = build_word;
+    if (spec_valid) begin
+      word.data = {32'h5EC0_0000, 32'(tx_start_spec ? 0 : spec_index_q)};
+      word.keep = 8'hFF;
+      word.last = !tx_start_spec && spec_index_q == SpecWords - 1;
+    end
+  end
+  assign frame_ack = spec_frame_q ? SpecAck : build_ack;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_index_q <= 0;
+      spec_feed_q  <= 1'b0;
+      spec_frame_q <= 1'b0;
+    end else begin
+      if (tx_start) spec_frame_q <= tx_start_spec;
+      if (tx_start_spec) begin
+        spec_feed_q  <= !mac_abort;
+        spec_index_q <= 1;
+      end else if (spec_feed_q) begin
+        spec_index_q <= spec_index_q + 1;
+        if (spec_index_q == SpecWords - 1 || (mac_abort && spec_on_wire)) spec_feed_q <= 1'b0;
+      end
+    end
+  end
+
+  // Record what happens in every cycle
+  typedef struct {
+    int        cycle;
+    logic      spec;
+    tx_class_e cls;
+    ctl_kind_e kind;
+    session_t  session;
+  } start_t;
+
+  int          cycle;
+  int          errors;
+  tx_desc_t    slot_desc;
+  start_t      starts      [$];
+  tx_desc_t    accepted    [$];
+  int          accepted_at [$];
+  tx_note_t    notes       [$];
+  int          note_at     [$];
+  int          sof_at      [$];
+  int          pop_at      [$];
+  logic [63:0] txd_at      [int];
+  logic [ 7:0] txc_at      [int];
+  logic        ok_at       [int];
+  tx_end_t     end_at      [int];
+  logic        reserve_q;
+  int          words_open;
+  int          word_count  [$];
+  int          term_lane   [$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      txd_at[cycle] = txd;
+      txc_at[cycle] = txc;
+      ok_at[cycle]  = start_ok_next;
+      end_at[cycle] = tx_end;
+      if (prep_valid && prep_ready) begin
+        slot_desc = prep_desc;
+        accepted.push_back(prep_desc);
+        accepted_at.push_back(cycle);
+      end
+      if (tx_start) begin
+        starts.push_back('{cycle, tx_start_spec, tx_start_spec ? CLS_SPEC : slot_desc.cls,
+                           slot_desc.kind, tx_start_spec ? spec.session : slot_desc.session});
+        if (!tx_start_spec && reserve_q) fail("ordinary start after a cycle with reserve high");
+        if (!tx_start_spec && spec.armed && slot_desc.session == spec.session) begin
+          fail("frame of the armed session started");
+        end
+      end
+      if (tx_note.valid) begin
+        notes.push_back(tx_note);
+        note_at.push_back(cycle);
+      end
+      if (rtx_req_pop) pop_at.push_back(cycle);
+
+      // Words from /S/ through /T/ or /E/, and the lane of the terminate character
+      if (txc[0] && txd[7:0] == XGMII_START) begin
+        sof_at.push_back(cycle);
+        words_open = 1;
+      end else if (words_open > 0) begin
+        words_open++;
+        for (int lane = 0; lane < 8; lane++) begin
+          if (txc[lane] && (txd[8*lane+:8] == XGMII_TERM || txd[8*lane+:8] == XGMII_ERROR)) begin
+            word_count.push_back(words_open);
+            term_lane.push_back(lane);
+            words_open = 0;
+            break;
+          end
+        end
+      end
+      reserve_q = spec.reserve;
+    end
+    cycle++;
+  end
+
+  function automatic void fail(string msg);
+    $display("TEST FAILED: cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  // Stimulus helpers, driven at the falling edge
+  task automatic step(int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic idle_inputs();
+    cmd           = '0;
+    kill          = '0;
+    data_req      = '0;
+    ctl_req       = '0;
+    rtx_req_valid = 1'b0;
+    rtx_req       = '0;
+    spec          = '0;
+    mac_abort     = 1'b0;
+    for (int s = 0; s < Sessions; s++) begin
+      ctl_kind[s]   = CTL_ACK;
+      unsent_len[s] = '0;
+      unsent_sum[s] = '0;
+      status[s]     = '0;
+      status[s].state = TCP_ESTABLISHED;
+      status[s].snd_una = seq_t'(32'h1000_0000 * (s + 1));
+      status[s].snd_nxt = status[s].snd_una;
+      status[s].commit_tail = status[s].snd_una;
+      status[s].rcv_nxt = seq_t'(32'h0A00_0000 + s);
+    end
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    cfg   = '0;
+    idle_inputs();
+    step(4);
+    rst_n = 1'b1;
+    step(4);
+    starts.delete();
+    accepted.delete();
+    accepted_at.delete();
+    notes.delete();
+    note_at.delete();
+    sof_at.delete();
+    pop_at.delete();
+    word_count.delete();
+    term_lane.delete();
+    words_open = 0;
+  endtask
+
+  // Retire requests once their note is out, as the session state would
+  always @(negedge clk) begin
+    if (rst_n && note_at.size() > 0 && note_at[$] == cycle - 1) begin
+      if (notes[$].cls == CLS_DATA) data_req[notes[$].session] = 1'b0;
+      if (notes[$].cls == CLS_CTRL) ctl_req[notes[$].session] = 1'b0;
+    end
+  end
+
+  task automatic wait_for(string what, ref logic flag, input int limit = Timeout);
+    int waited = 0;
+    while (!flag) begin
+      step();
+      if (++waited > limit) begin
+        fail($sformatf("timed out waiting for %s", what));
+        return;
+      end
+    end
+  endtask
+
+  function automatic int count_starts(int session, int from);
+    int n = 0;
+    foreach (starts[i]) if (starts[i].session == session && starts[i].cycle >= from) n++;
+    return n;
+  endfunction
+
+  function automatic int last_start(int session, bit want_spec);
+    int at = -1;
+    foreach (starts[i]) if (starts[i].session == session && starts[i].spec == want_spec) at = starts[i].cycle;
+    return at;
+  endfunction
+
+  // Arm, reserve and commit a speculative frame of one session
+  task automatic arm(int session, bit reserve);
+    spec.armed   = 1'b1;
+    spec.reserve = reserve;
+    spec.session = session_t'(session);
+    spec.seq     = SpecSeq;
+    spec.len     = SpecLen;
+    spec.sum     = 16'h1234;
+  endtask
+
+  task automatic disarm();
+    spec.armed   = 1'b0;
+    spec.reserve = 1'b0;
+    spec.go      = 1'b0;
+  endtask
+
+  // Wait for the speculative start, then drop go and armed as the staging buffer does
+  task automatic commit_and_start(output int commit_cycle, output int start_cycle);
+    spec.go = 1'b1;
+    commit_cycle = cycle;
+    start_cycle = -1;
+    for (int i = 0; i < Timeout; i++) begin
+      step();
+      if (tx_start_spec) begin
+        start_cycle = cycle;
+        disarm();
+        return;
+      end
+    end
+    fail("speculative frame never started");
+  endtask
+
+  // Reservation blocks other grants, the armed session is never decided, a prepared one is dropped
+  task automatic test_armed();
+    int reserve_at;
+    int arm_at;
+    int drop_session;
+    int since;
+    $display("[armed] reservation against a prepared frame");
+    ctl_req[1] = 1'b1;
+    for (int i = 0; i < Timeout && !(prep_done && start_ok_next); i++) step();
+    arm(2, 1'b1);
+    reserve_at = cycle;
+    step(60);
+    if (count_starts(1, reserve_at + 1) != 0) fail("frame started while the port was reserved");
+    if (!prep_done) fail("prepared frame lost its slot under the reservation");
+    spec.reserve = 1'b0;
+    step();
+    if (!tx_start || tx_start_spec) fail("prepared frame did not start once the reservation fell");
+    $display("[armed] cycle %0d: prepared frame started in the cycle after the reservation fell",
+             cycle);
+    step(40);
+    disarm();
+    step(40);
+
+    $display("[armed] armed session is not decided while armed");
+    arm(2, 1'b0);
+    step(3);
+    ctl_req[2] = 1'b1;
+    since = cycle;
+    step(80);
+    foreach (accepted[i]) begin
+      if (accepted_at[i] >= since && accepted[i].session == 2) begin
+        fail("armed session handed to the builder");
+      end
+    end
+    if (count_starts(2, cycle - 80) != 0) fail("armed session started an ordinary frame");
+    disarm();
+    since = cycle;
+    step(40);
+    if (count_starts(2, since) != 1) fail("pure ACK of the disarmed session not sent");
+    $display("[armed] cycle %0d: pure ACK sent after the disarm", cycle);
+
+    $display("[armed] prepared pure ACK of the session armed next is dropped");
+    step(20);
+    data_req[0] = 1'b1;
+    unsent_len[0] = 16'd1400;
+    step(12);
+    drop_session = 3;
+    ctl_req[drop_session] = 1'b1;
+    for (int i = 0; i < Timeout && !(prep_done && slot_desc.session == drop_session); i++) step();
+    if (!in_flight[drop_session]) fail("prepared frame not in flight");
+    arm(drop_session, 1'b1);
+    arm_at = cycle;
+    step(30);
+    if (in_flight[drop_session]) fail("in-flight bit of the dropped frame still set");
+    if (!prep_ready) fail("prep slot not freed by the drop");
+    step(200);
+    if (count_starts(drop_session, arm_at) != 0) fail("dropped frame went out");
+    disarm();
+    since = cycle;
+    step(60);
+    if (count_starts(drop_session, since) != 1) fail("pure ACK not sent again after the disarm");
+    $display("[armed] cycle %0d: dropped ACK decided again and sent after the disarm", cycle);
+  endtask
+
+  // The committed frame goes ahead of a prepared frame, at once on a reserved idle port
+  task automatic test_go_first();
+    int commit_at;
+    int start_at;
+    int ordinary_at;
+    int since;
+    $display("[go_first] commit on a reserved idle port");
+    arm(1, 1'b1);
+    step(20);
+    commit_and_start(commit_at, start_at);
+    step(3);
+    if (start_at != commit_at + 1) fail("speculative start not in the cycle after the commit");
+    if (sof_at.size() == 0 || sof_at[$] != commit_at + 2) fail("/S/ not two cycles after the commit");
+    else $display("[go_first] commit to /S/: %0d cycles", sof_at[$] - commit_at);
+    step(40);
+    if (notes.size() == 0 || notes[$].cls != CLS_SPEC || notes[$].session != 1 ||
+        notes[$].seq != SpecSeq || notes[$].len != SpecLen || notes[$].ack != SpecAck ||
+        notes[$].aborted) begin
+      fail("send note of the speculative frame");
+    end
+    if (in_flight != '0) fail("in-flight bit left after the speculative frame");
+
+    $display("[go_first] commit ahead of a prepared frame behind a busy port");
+    data_req[0] = 1'b1;
+    unsent_len[0] = 16'd1000;
+    ctl_req[2] = 1'b1;
+    since = cycle;
+    for (int i = 0; i < Timeout && !(count_starts(0, since) == 1 && prep_done); i++) step();
+    if (slot_desc.session != 2) fail("pure ACK not prepared behind the data frame");
+    arm(3, 1'b0);
+    commit_and_start(commit_at, start_at);
+    if (!ok_at.exists(start_at - 1) || !ok_at[start_at-1]) fail("start not in an allowed slot");
+    for (int c = commit_at; c < start_at - 1; c++) begin
+      if (ok_at.exists(c) && ok_at[c]) fail("committed frame skipped an allowed slot");
+    end
+    step(60);
+    ordinary_at = last_start(2, 1'b0);
+    if (ordinary_at < start_at) fail("prepared frame not started after the committed frame");
+    else $display("[go_first] speculative start %0d, prepared frame start %0d", start_at, ordinary_at);
+  endtask
+
+  // A cancel in the cycle of the speculative start withdraws it
+  task automatic test_withdraw();
+    int commit_at;
+    int start_at;
+    int sofs;
+    int since;
+    $display("[withdraw] cancel in the start cycle");
+    arm(1, 1'b1);
+    step(10);
+    sofs = sof_at.size();
+    spec.go = 1'b1;
+    commit_at = cycle;
+    step();
+    if (!tx_start_spec) fail("no speculative start");
+    start_at = cycle;
+    mac_abort = 1'b1;
+    step();
+    mac_abort = 1'b0;
+    disarm();
+    ctl_req[2] = 1'b1;
+    step(8);
+    if (sof_at.size() != sofs) fail("withdrawn frame placed /S/");
+    if (!end_at.exists(start_at + 1) || !end_at[start_at+1].valid || !end_at[start_at+1].aborted) begin
+      fail("tx_end of the withdrawn frame");
+    end
+    if (!ok_at[start_at+1]) fail("start_ok_next not back in the cycle after the withdrawal");
+    for (int c = start_at; c < start_at + 6; c++) begin
+      if (txc_at[c] != 8'hFF || txd_at[c] != {8{XGMII_IDLE}}) fail("lane not idle after withdrawal");
+    end
+    if (note_at.size() == 0 || note_at[$] != start_at + 1 || notes[$].cls != CLS_SPEC ||
+        !notes[$].aborted || notes[$].session != 1) begin
+      fail("send note of the withdrawn frame");
+    end
+    since = cycle;
+    step(40);
+    if (in_flight != '0) fail("in-flight bit left after the withdrawal");
+    if (count_starts(2, since - 8) != 1) fail("next frame did not follow the withdrawal");
+    $display("[withdraw] withdrawn at cycle %0d, next /S/ at cycle %0d", start_at, sof_at[$]);
+  endtask
+
+  // A cancel while the transmit register holds the preamble ends the frame with /E/
+  task automatic test_abort_preamble();
+    int commit_at;
+    int start_at;
+    logic [63:0] want;
+    $display("[abort_preamble] cancel on the preamble word");
+    arm(2, 1'b1);
+    step(10);
+    commit_and_start(commit_at, start_at);
+    step();
+    mac_abort = 1'b1;
+    step();
+    mac_abort = 1'b0;
+    step(8);
+
+    // Complement of the FCS of no bytes, then /E/ and idle
+    want = {{3{XGMII_IDLE}}, XGMII_ERROR, 32'hFFFF_FFFF};
+    if (sof_at.size() == 0 || sof_at[$] != start_at + 1) fail("preamble not on the lane");
+    else if (txd_at[start_at+2] != want || txc_at[start_at+2] != 8'hF0) begin
+      fail($sformatf("abort word %h/%h", txd_at[start_at+2], txc_at[start_at+2]));
+    end
+    if (!end_at[start_at+2].valid || !end_at[start_at+2].aborted) fail("tx_end of the aborted frame");
+    if (notes.size() == 0 || !notes[$].aborted || notes[$].cls != CLS_SPEC) fail("note not aborted");
+    $display("[abort_preamble] /S/ at %0d, /E/ at %0d", start_at + 1, start_at + 2);
+  endtask
+
+  // Commit while the longest untagged frame is on the wire with the deficit at its limit
+  task automatic test_busy_bound();
+    int commit_at;
+    int start_at;
+    int long_start;
+    int words;
+    int bound;
+    int dic;
+    $display("[busy_bound] 127-byte frame then a 1514-byte frame back to back");
+    unsent_len[0] = 16'd73;
+    unsent_len[1] = 16'd1460;
+    data_req[0] = 1'b1;
+    step(6);
+    data_req[1] = 1'b1;
+    for (int i = 0; i < Timeout && !(tx_start && slot_desc.session == 1); i++) step();
+    long_start = cycle;
+
+    // The deficit is read from the MAC only to confirm the setup
+    dic = int'(u_mac.dic_q);
+    $display("[busy_bound] deficit %0d when the long frame starts", dic);
+    if (dic != 7) fail("setup did not reach the deficit limit");
+    if (starts.size() != 1 || !ok_at[long_start-1] || ok_at[long_start-2]) begin
+      fail("long frame not started in the first allowed slot");
+    end
+
+    arm(2, 1'b0);
+    commit_and_start(commit_at, start_at);
+    step(40);
+    if (word_count.size() != 3 || sof_at.size() != 3) begin
+      fail("expected three frames on the lane");
+      return;
+    end
+    words = word_count[1];
+    bound = words + 3;
+    $display("[busy_bound] long frame %0d words, /T/ in lane %0d, commit to /S/ %0d cycles, bound %0d",
+             words, term_lane[1], sof_at[2] - commit_at, bound);
+    if (commit_at != long_start) fail("commit not in the cycle of the long frame start");
+    if (term_lane[1] != 6) fail("long frame /T/ not in lane 6");
+    if (sof_at[2] - commit_at > bound) fail("busy-port bound missed");
+  endtask
+
+  // A kill squashes the session's retransmit offer, whatever its timing
+  task automatic test_kill();
+    int kill_at;
+    int offer_at;
+    int rst_start;
+    int since;
+    for (int offset = -1; offset <= 1; offset++) begin
+      for (int delay = 0; delay <= 4; delay++) begin
+        reset_all();
+        $display("[kill] offer %0d cycle(s) from the kill, kill %0d cycles after the ACK note",
+                 offset, delay);
+
+        // The pure ACK of session 1 on the wire, so its in-flight bit clears near the kill
+        ctl_req[1] = 1'b1;
+        for (int i = 0; i < Timeout && note_at.size() == 0; i++) step();
+        kill_at = cycle + 1 + delay;
+        offer_at = kill_at + offset;
+
+        // The offer is withdrawn in the cycle after the kill, as the retransmit walk stops
+        while (cycle <= kill_at || cycle <= offer_at) begin
+          rtx_req_valid = (cycle >= offer_at) && (cycle <= kill_at || cycle == offer_at);
+          rtx_req = '{cls: CLS_RTX, kind: CTL_ACK, session: 1, seq: status[1].snd_una, len: 16'd200,
+                      sum: 16'h0BAD};
+          kill.valid = (cycle == kill_at);
+          kill.session = 1;
+          if (cycle == kill_at) begin
+            status[1].state = TCP_CLOSED;
+            ctl_req[1] = 1'b1;
+            ctl_kind[1] = CTL_RST;
+          end
+          step();
+        end
+        rtx_req_valid = 1'b0;
+        kill = '0;
+        for (int i = 0; i < 200; i++) begin
+          step();
+          if (pop_at.size() > 0 && pop_at[$] == cycle - 1) rtx_req_valid = 1'b0;
+        end
+
+        rst_start = -1;
+        foreach (starts[i]) begin
+          if (starts[i].session == 1 && starts[i].cls == CLS_CTRL && starts[i].kind == CTL_RST) begin
+            rst_start = starts[i].cycle;
+          end
+        end
+        if (rst_start < 0) fail("RST never started");
+        foreach (starts[i]) begin
+          if (starts[i].session == 1 && starts[i].cycle > rst_start) fail("frame after the RST");
+        end
+        foreach (accepted[i]) begin
+          if (accepted[i].session == 1 && accepted_at[i] >= kill_at + 2 &&
+              !(accepted[i].cls == CLS_CTRL && accepted[i].kind == CTL_RST)) begin
+            fail("frame of the killed session decided after the kill");
+          end
+        end
+        foreach (pop_at[i]) if (pop_at[i] >= kill_at) fail("retransmit popped after the kill");
+
+        // OPEN releases the session
+        status[1].state = TCP_SYN_SENT;
+        cmd = '{valid: 1'b1, op: CMD_OPEN, session: 1};
+        step();
+        cmd = '0;
+        ctl_req[1] = 1'b1;
+        ctl_kind[1] = CTL_SYN;
+        since = cycle;
+        step(40);
+        if (count_starts(1, since) != 1) fail("session silent after its OPEN");
+      end
+    end
+    $display("[kill] 15 timings: nothing of the session followed its RST");
+  endtask
+
+  initial begin
+    string name;
+    errors = 0;
+    cycle  = 0;
+    if (!$value$plusargs("test=%s", name)) name = "armed";
+    $display("test %s", name);
+    reset_all();
+    case (name)
+      "armed": test_armed();
+      "go_first": test_go_first();
+      "withdraw": test_withdraw();
+      "abort_preamble": test_abort_preamble();
+      "busy_bound": test_busy_bound();
+      "kill": test_kill();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+    step(20);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #10_000_000;
+    $display("TEST FAILED: watchdog");
+    $fatal(1);
+  end
+
+endmodule
