@@ -13,11 +13,14 @@ module yl_spec_hdr
     input  logic                        rst_ni,
     input  logic      [           47:0] local_mac_i,
     input  logic      [            7:0] ip_ttl_i,
-    input  sess_cfg_t                   sess_cfg_i [NumSessions],
+    input  sess_cfg_t                   sess_cfg_i     [NumSessions],
     input  cmd_t                        cmd_i,
     input  logic                        rd_req_i,
     input  logic      [   RowAddrW-1:0] rd_addr_i,
     output logic      [       RowW-1:0] rd_data_o,
+    input  logic                        stage_rd_req_i,
+    input  logic      [   RowAddrW-1:0] stage_rd_addr_i,
+    output logic      [       RowW-1:0] stage_rd_data_o,
     output logic      [NumSessions-1:0] hdr_valid_o,
     output logic      [NumSessions-1:0] vlan_o
 );
@@ -158,8 +161,9 @@ module yl_spec_hdr
     image[2*RowW-1-:32] = {tcp_sum_q, ip_sum_q};
   end
 
-  // Reads from the builder own the port, template writes take idle cycles
-  assign write_go = !rd_req_i && ((state_q == BuildWriteHigh) || (state_q == BuildWriteLow));
+  // Reads of either copy own the ports, template writes take cycles free on both
+  assign write_go = !rd_req_i && !stage_rd_req_i &&
+      ((state_q == BuildWriteHigh) || (state_q == BuildWriteLow));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,11 +262,27 @@ module yl_spec_hdr
       .rdata_o(rd_data_o)
   );
 
+  // Copy for the staging path, so an arm never waits behind the builder
+  yl_ram_sp #(
+      .Depth(2 ** RowAddrW),
+      .Width(RowW)
+  ) u_stage_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (stage_rd_req_i || write_go),
+      .we_i   (write_go),
+      .addr_i (stage_rd_req_i ? stage_rd_addr_i : {session_q, state_q == BuildWriteHigh}),
+      .wdata_i(ram_wdata),
+      .rdata_o(stage_rd_data_o)
+  );
+
   assign hdr_valid_o = hdr_valid_q;
   assign vlan_o      = vlan_q;
 
   `YL_ASSERT(a_read_valid_template, rd_req_i |-> hdr_valid_q[rd_addr_i[RowAddrW-1:1]], clk_i,
              rst_ni)
+  `YL_ASSERT(a_stage_read_valid, stage_rd_req_i |-> hdr_valid_q[stage_rd_addr_i[RowAddrW-1:1]],
+             clk_i, rst_ni)
   `YL_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
 
 endmodule

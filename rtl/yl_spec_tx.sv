@@ -4,6 +4,7 @@
 
 module yl_spec_tx
   import yl_pkg::*;
+  import yl_spec_pkg::*;
 #(
     parameter int unsigned NumSessions = NUM_SESSIONS
 ) (
@@ -71,25 +72,35 @@ module yl_spec_tx
   logic                   tpl_rd_req;
   logic [   RowAddrW-1:0] tpl_rd_addr;
   logic [       RowW-1:0] tpl_rd_data;
+  logic                   stage_hdr_req;
+  logic [   RowAddrW-1:0] stage_hdr_addr;
+  logic [       RowW-1:0] stage_hdr_data;
   logic [NumSessions-1:0] vlan;
 
   yl_spec_hdr #(
       .NumSessions(NumSessions)
   ) u_hdr (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .local_mac_i(cfg_i.local_mac),
-      .ip_ttl_i   (cfg_i.ip_ttl),
-      .sess_cfg_i (sess_cfg_i),
-      .cmd_i      (cmd_i),
-      .rd_req_i   (tpl_rd_req),
-      .rd_addr_i  (tpl_rd_addr),
-      .rd_data_o  (tpl_rd_data),
-      .hdr_valid_o(hdr_valid_o),
-      .vlan_o     (vlan)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .local_mac_i    (cfg_i.local_mac),
+      .ip_ttl_i       (cfg_i.ip_ttl),
+      .sess_cfg_i     (sess_cfg_i),
+      .cmd_i          (cmd_i),
+      .rd_req_i       (tpl_rd_req),
+      .rd_addr_i      (tpl_rd_addr),
+      .rd_data_o      (tpl_rd_data),
+      .stage_rd_req_i (stage_hdr_req),
+      .stage_rd_addr_i(stage_hdr_addr),
+      .stage_rd_data_o(stage_hdr_data),
+      .hdr_valid_o    (hdr_valid_o),
+      .vlan_o         (vlan)
   );
 
   // Ordinary frame builder
+  logic     build_word_valid;
+  tx_word_t build_word;
+  seq_t     build_ack;
+
   yl_spec_build #(
       .NumSessions(NumSessions)
   ) u_build (
@@ -100,17 +111,19 @@ module yl_spec_tx
       .mss_i               (sess_mss),
       .rcv_nxt_i           (rcv_nxt),
       .vlan_i              (vlan),
+      .spec_i              (spec_sched_o),
       .prep_valid_i        (prep_valid_i),
       .prep_desc_i         (prep_desc_i),
       .prep_ready_o        (prep_ready_o),
       .prep_done_o         (prep_done_o),
-      .frame_ack_o         (frame_ack_o),
+      .frame_ack_o         (build_ack),
       .tpl_rd_req_o        (tpl_rd_req),
       .tpl_rd_addr_o       (tpl_rd_addr),
       .tpl_rd_data_i       (tpl_rd_data),
       .tx_start_i          (tx_start_i),
-      .tx_word_valid_o     (tx_word_valid_o),
-      .tx_word_o           (tx_word_o),
+      .tx_start_spec_i     (tx_start_spec_i),
+      .tx_word_valid_o     (build_word_valid),
+      .tx_word_o           (build_word),
       .bank_rd_valid_o     (bank_rd_valid_o),
       .bank_rd_o           (bank_rd_o),
       .bank_rd_ready_i     (bank_rd_ready_i),
@@ -118,118 +131,173 @@ module yl_spec_tx
       .bank_rd_data_i      (bank_rd_data_i)
   );
 
-  // Arm refusal reason in the check cycle, the staging path is not built yet
-  session_t arm_session;
-  refuse_e  arm_reason;
+  // Order templates
+  logic                        hold;
+  logic                        live;
+  template_t                   frame_tpl;
+  logic                        stage_tpl_req;
+  logic      [ TPL_ADDR_W-1:0] stage_tpl_addr;
+  logic      [LINE_DATA_W-1:0] stage_tpl_data;
+  tpl_desc_t                   tpl_desc       [NUM_TEMPLATES];
+  csum_t                       tpl_sum        [NUM_TEMPLATES];
+  csum_t                       tpl_base       [NUM_TEMPLATES];
 
-  assign arm_session = strat_req_i.session;
+  yl_spec_tpl u_tpl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tpl_wr_i    (tpl_wr_i),
+      .tpl_rsp_o   (tpl_rsp_o),
+      .hold_i      (hold),
+      .lock_valid_i(live),
+      .lock_tpl_i  (frame_tpl),
+      .rd_req_i    (stage_tpl_req),
+      .rd_addr_i   (stage_tpl_addr),
+      .rd_data_o   (stage_tpl_data),
+      .desc_o      (tpl_desc),
+      .sum_o       (tpl_sum),
+      .base_o      (tpl_base)
+  );
 
-  always_comb begin
-    if (status_i[arm_session].state != TCP_ESTABLISHED) begin
-      arm_reason = REFUSE_NOT_ESTAB;
-    end else if (status_i[arm_session].close_pending) begin
-      arm_reason = REFUSE_CLOSE_PEND;
-    end else if (ing_open_i[arm_session] || (ing_claim_i.valid && ing_claim_i.session == arm_session)) begin
-      arm_reason = REFUSE_INGRESS_OPEN;
-    end else if (status_i[arm_session].commit_tail != status_i[arm_session].snd_nxt) begin
-      arm_reason = REFUSE_UNSENT;
-    end else if (rtx_busy_i[arm_session]) begin
-      arm_reason = REFUSE_RETRANSMIT;
-    end else begin
-      arm_reason = REFUSE_TEMPLATE;
-    end
-  end
+  // Strategy requests and frame control
+  logic                       init;
+  session_t                   cand_session;
+  template_t                  cand_tpl;
+  tpl_desc_t                  cand_desc;
+  logic                       arm_accept;
+  session_t                   frame_session;
+  tpl_desc_t                  frame_desc;
+  seq_t                       frame_seq;
+  seq_t                       frame_ack;
+  csum_t                      frame_sum;
+  logic      [NUM_FIELDS-1:0] bound;
+  logic                       bind_take;
+  logic                       stop;
+  logic      [NUM_FIELDS-1:0] field_open;
+  logic      [NUM_FIELDS-1:0] first_now;
+  logic                       abortable;
 
-  // Strategy answers, delayed to the fixed response slot
-  logic                              strat_ready_q;
-  logic      [STRAT_RSP_LATENCY-1:0] rsp_valid_q;
-  strat_op_e                         rsp_op_q      [STRAT_RSP_LATENCY];
-  refuse_e                           rsp_reason_q  [STRAT_RSP_LATENCY];
-  session_t                          rsp_session_q [STRAT_RSP_LATENCY];
+  yl_spec_arm #(
+      .NumSessions(NumSessions)
+  ) u_arm (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tick_i           (tick_i),
+      .resv_limit_i     (cfg_i.resv_limit),
+      .cmd_i            (cmd_i),
+      .kill_i           (kill_i),
+      .status_i         (status_i),
+      .strat_valid_i    (strat_valid_i),
+      .strat_req_i      (strat_req_i),
+      .strat_ready_o    (strat_ready_o),
+      .strat_rsp_valid_o(strat_rsp_valid_o),
+      .strat_rsp_o      (strat_rsp_o),
+      .strat_disarm_o   (strat_disarm_o),
+      .evt_o            (evt_o),
+      .ing_claim_i      (ing_claim_i),
+      .ing_open_i       (ing_open_i),
+      .rtx_busy_i       (rtx_busy_i),
+      .unsent_valid_i   (unsent_valid_i),
+      .bank_free_i      (bank_free_i),
+      .rec_free_i       (rec_free_i),
+      .hdr_valid_i      (hdr_valid_o),
+      .tpl_desc_i       (tpl_desc),
+      .tpl_sum_i        (tpl_sum),
+      .tx_start_spec_i  (tx_start_spec_i),
+      .tx_end_i         (tx_end_i),
+      .spec_on_wire_i   (spec_on_wire_i),
+      .open_i           (field_open),
+      .first_now_i      (first_now),
+      .abortable_i      (abortable),
+      .init_o           (init),
+      .cand_session_o   (cand_session),
+      .cand_tpl_o       (cand_tpl),
+      .cand_desc_o      (cand_desc),
+      .arm_accept_o     (arm_accept),
+      .live_o           (live),
+      .session_o        (frame_session),
+      .tpl_o            (frame_tpl),
+      .desc_o           (frame_desc),
+      .seq_o            (frame_seq),
+      .ack_o            (frame_ack),
+      .sum_o            (frame_sum),
+      .bound_o          (bound),
+      .bind_o           (bind_take),
+      .stop_o           (stop),
+      .mac_abort_o      (mac_abort_o),
+      .tpl_hold_o       (hold),
+      .spec_busy_o      (spec_busy_o),
+      .spec_sched_o     (spec_sched_o),
+      .spec_commit_o    (spec_commit_o)
+  );
+
+  // Staging, late fields and capture
+  logic     spec_word_valid;
+  tx_word_t spec_word;
+
+  yl_spec_late #(
+      .NumSessions(NumSessions)
+  ) u_late (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rcv_wnd_i      (cfg_i.rcv_wnd),
+      .vlan_i         (vlan),
+      .hdr_valid_i    (hdr_valid_o),
+      .init_i         (init),
+      .cand_session_i (cand_session),
+      .cand_tpl_i     (cand_tpl),
+      .cand_desc_i    (cand_desc),
+      .tpl_base_i     (tpl_base),
+      .arm_accept_i   (arm_accept),
+      .live_i         (live),
+      .session_i      (frame_session),
+      .tpl_i          (frame_tpl),
+      .desc_i         (frame_desc),
+      .seq_i          (frame_seq),
+      .ack_i          (frame_ack),
+      .sum_i          (frame_sum),
+      .bound_i        (bound),
+      .bind_i         (bind_take),
+      .bind_field_i   (strat_req_i.field),
+      .bind_value_i   (strat_req_i.value),
+      .stop_i         (stop),
+      .tx_start_spec_i(tx_start_spec_i),
+      .hdr_rd_req_o   (stage_hdr_req),
+      .hdr_rd_addr_o  (stage_hdr_addr),
+      .hdr_rd_data_i  (stage_hdr_data),
+      .tpl_rd_req_o   (stage_tpl_req),
+      .tpl_rd_addr_o  (stage_tpl_addr),
+      .tpl_rd_data_i  (stage_tpl_data),
+      .open_o         (field_open),
+      .first_now_o    (first_now),
+      .abortable_o    (abortable),
+      .word_valid_o   (spec_word_valid),
+      .word_o         (spec_word),
+      .late_merge_o   (late_merge_o),
+      .cap_wr_o       (cap_wr_o)
+  );
+
+  // Words and ACK of the frame last started
+  logic spec_frame_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      strat_ready_q <= 1'b0;
-      rsp_valid_q   <= '0;
-      for (int i = 0; i < STRAT_RSP_LATENCY; i++) begin
-        rsp_op_q[i]      <= STRAT_ARM;
-        rsp_reason_q[i]  <= REFUSE_NONE;
-        rsp_session_q[i] <= '0;
-      end
-    end else begin
-      strat_ready_q    <= 1'b1;
-      rsp_valid_q[0]   <= strat_valid_i && strat_ready_o;
-      rsp_op_q[0]      <= strat_req_i.op;
-      rsp_reason_q[0]  <= (strat_req_i.op == STRAT_ARM) ? arm_reason : REFUSE_NOT_ARMED;
-      rsp_session_q[0] <= arm_session;
-      for (int i = 1; i < STRAT_RSP_LATENCY; i++) begin
-        rsp_valid_q[i]   <= rsp_valid_q[i-1];
-        rsp_op_q[i]      <= rsp_op_q[i-1];
-        rsp_reason_q[i]  <= rsp_reason_q[i-1];
-        rsp_session_q[i] <= rsp_session_q[i-1];
-      end
+      spec_frame_q <= 1'b0;
+    end else if (tx_start_i) begin
+      spec_frame_q <= tx_start_spec_i;
     end
   end
 
-  // Refuse every request: no template can be valid before the template store exists
-  assign strat_ready_o     = strat_ready_q;
-  assign strat_rsp_valid_o = rsp_valid_q[STRAT_RSP_LATENCY-1];
-  always_comb begin
-    strat_rsp_o.op       = rsp_op_q[STRAT_RSP_LATENCY-1];
-    strat_rsp_o.accepted = 1'b0;
-    strat_rsp_o.reason   = rsp_reason_q[STRAT_RSP_LATENCY-1];
-  end
+  assign tx_word_valid_o = spec_word_valid || build_word_valid;
+  assign tx_word_o       = spec_word_valid ? spec_word : build_word;
+  assign frame_ack_o     = spec_frame_q ? frame_ack : build_ack;
 
-  // Report each refused arm
-  always_comb begin
-    evt_o         = '0;
-    evt_o.valid   = strat_rsp_valid_o && (strat_rsp_o.op == STRAT_ARM);
-    evt_o.session = rsp_session_q[STRAT_RSP_LATENCY-1];
-    evt_o.code    = EVT_ARM_REFUSED;
-    evt_o.reason  = 8'(strat_rsp_o.reason);
-  end
+  // Unused configuration
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.rto_init, cfg_i.rto_max, cfg_i.retry_limit, cfg_i.time_wait};
 
-  // Template store not built yet: writes are acknowledged and dropped
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tpl_rsp_o <= '0;
-    end else begin
-      tpl_rsp_o.valid <= tpl_wr_i.valid;
-      tpl_rsp_o.err   <= 1'b0;
-    end
-  end
-
-  // Staging buffer and armed frame not built yet
-  assign spec_busy_o   = '0;
-  assign strat_disarm_o = 1'b0;
-  assign spec_sched_o  = '0;
-
-  // Late-field mux and cancel not built yet
-  assign late_merge_o  = '0;
-  assign mac_abort_o   = 1'b0;
-
-  // Capture and speculative commit not built yet
-  assign cap_wr_o      = '0;
-  assign spec_commit_o = '0;
-
-  // Inputs of the speculative path
-  logic unused_spec;
-  assign unused_spec = ^{tick_i, cfg_i.rto_init, cfg_i.rto_max, cfg_i.retry_limit, cfg_i.time_wait,
-                         cfg_i.resv_limit, strat_req_i.template_id, strat_req_i.field,
-                         strat_req_i.value, tpl_wr_i.addr, tpl_wr_i.data, kill_i, unsent_valid_i, tx_start_spec_i, tx_end_i,
-                         spec_on_wire_i};
-
-  logic [FREE_W+RECORD_W:0] unused_room;
-  always_comb begin
-    unused_room = '0;
-    for (int s = 0; s < NumSessions; s++) begin
-      unused_room = unused_room ^ {bank_free_i[s], rec_free_i[s]};
-    end
-  end
-
-  `YL_ASSERT(a_rsp_latency,
-             strat_valid_i && strat_ready_o |-> ##STRAT_RSP_LATENCY strat_rsp_valid_o, clk_i,
+  `YL_ASSERT(a_one_word_source, !(spec_word_valid && build_word_valid), clk_i, rst_ni)
+  `YL_ASSERT(a_spec_start_granted, tx_start_spec_i |-> tx_start_i, clk_i, rst_ni)
+  `YL_ASSERT(a_capture_in_frame, cap_wr_o.valid |-> cap_wr_o.session == frame_session, clk_i,
              rst_ni)
-  `YL_ASSERT(a_tpl_rsp, tpl_wr_i.valid |=> tpl_rsp_o.valid, clk_i, rst_ni)
 
 endmodule
