@@ -31,7 +31,12 @@ or compare, so a consumer can register it directly.
    * - ``ctl_req[s]``, ``ctl_kind[s]``
      - yl_tcp_state
      - session needs a control frame, highest kind first: RST, SYN, FIN,
-       window probe, ACK
+       window probe, ACK. In CLOSED it is set only while the session's RST
+       waits to be sent
+   * - ``rst_answer[s]``, ``rst_seq[s]``
+     - yl_tcp_state
+     - the owed RST answers an unacceptable ACK in SYN_SENT. It goes out with
+       sequence ``rst_seq`` and without the ACK flag
    * - ``unsent_valid[s]``, ``unsent_len[s]``, ``unsent_sum[s]``
      - yl_rtx
      - the oldest committed segment not yet sent, from the record ring
@@ -58,11 +63,11 @@ Commands
 --------
 
 ``cmd`` is a one-cycle pulse from yl_host. An OPEN is issued only after the
-host has checked that the session is CLOSED, that ``spec_busy``,
-``in_flight`` and ``ing_open`` are clear, and that no CLOSED or RESET event of
+host has checked that the session is CLOSED, that ``spec_busy``, ``in_flight``,
+``ing_open`` and ``ctl_req`` are clear, and that no CLOSED or RESET event of
 the session is still pending. Every unit loads its initial values for the
-session in the cycle after the pulse. CLOSE and ABORT go to yl_tcp_state,
-which acts on them through its pending bits.
+session in the cycle after the pulse. CLOSE and ABORT go to yl_tcp_state, which
+acts on them through its pending bits.
 
 Receive path
 ------------
@@ -84,11 +89,21 @@ payload pushes exactly one beat with ``last`` set and reports
 ``has_payload``. Frames that are dropped before the match push nothing and
 raise one ``rx_drop`` bit. Every frame raises ``rx_frame``.
 
+yl_rx_parse raises rx_hdr_valid for every frame that will raise rx_evt_valid, at least one cycle before it, with every field of rx_event_t but frame_ok, ip_ok, tcp_ok and egress_ok final; a header is never followed by another header before its event.
+yl_tcp_state compares the header with the session state in the cycle
+before the event and writes the session in the event's cycle. An event that
+comes too soon for that (without a header, or in the cycle after a header
+that met a write of its session) is written one cycle later, and its
+``verdict`` and the updated window come one cycle later as well. The rules
+are given in :doc:`tcp_state`.
+
 yl_tcp_state answers every event with ``has_payload`` set by one ``verdict``,
-in order. ``verdict.good`` is set only when every verdict bit of the event is
-set and the segment was accepted in order. The updated window of an ACK in
-cycle 4 is in ``status`` and ``data_req`` in cycle 5, and in the scheduler's
-request register ``data_req_q`` in cycle 6.
+in order. Its ``ack_note`` reports an ACK that advanced ``snd_una`` or a third
+duplicate ACK, and with both bits clear a repeated FIN in TIME_WAIT, on which
+yl_rtx restarts the TIME_WAIT timer. ``verdict.good`` is set only when every
+verdict bit of the event is set and the segment was accepted in order. The
+updated window of an ACK in cycle 4 is in ``status`` and ``data_req`` in cycle
+5, and in the scheduler's request register ``data_req_q`` in cycle 6.
 
 Transmit path
 -------------
@@ -118,7 +133,8 @@ From ``tx_start`` on, yl_spec_tx presents one word a cycle until the word
 flagged ``last``. The MAC asserts that no word is missing. ``late_merge``
 replaces the masked bytes of the word in M1 ahead of the CRC. ``abort``
 acts on the transmit register in the next cycle, only while it holds the
-speculative frame and before its last word. ``tx_end`` is raised in the
+speculative frame and before its last word, and in the cycle of
+``tx_start_spec`` it withdraws the start (see `Speculative frame`_). ``tx_end`` is raised in the
 cycle the last word of the frame is in the transmit register (the commit
 point), or in the cycle the aborted ending is, with ``aborted`` set.
 
@@ -189,6 +205,18 @@ payload word on, at bank offset ``seq mod 4096`` for the first payload byte.
 the frame in yl_spec_tx, which then raises ``strat_disarm_o`` and an
 ARM_REFUSED event.
 
+yl_tx_sched decides no frame of the session of ``spec_sched`` from picks made
+while ``armed`` is high, nor while its speculative frame is in flight. A
+frame of that session that is already decided, or decided in the first
+``armed`` cycle, is dropped by yl_spec_build: ``prep_done`` stays low and the
+prep slot is freed without a ``tx_start``, and yl_tx_sched then clears the
+session's ``in_flight`` bit. Only a pure ACK or a window probe can be dropped,
+because the arm checks refuse a session with unsent data or a retransmission.
+
+yl_tx_sched also takes ``kill``. From the kill cycle until the session's next
+OPEN it decides no frame of the session but its RST, so nothing of the
+session starts after the RST.
+
 Order ingress and commits
 -------------------------
 
@@ -199,6 +227,17 @@ yl_host raises ``ord_commit`` with the start sequence, length and ones'
 complement payload sum. yl_tcp_state advances the commit tail and yl_rtx pushes
 the segment record from that pulse. A speculative frame raises ``spec_commit``
 at its commit point in the same way.
+
+The ingress takes one beat a cycle while ``ing_ready`` is high, whatever the
+order of sessions, so a packet may start in the cycle after the last beat of
+the previous packet of its session. Until the commit of that packet shows in
+``status``, ``bank_free`` and ``rec_free``, yl_host decides the next packet
+from its own copy of the session's tail and from the bytes and records it has
+taken but not yet committed. ``ing_open[s]`` rises in the cycle after
+the first beat of a packet is decided and falls in the cycle after the commit
+(or the drop) of the last packet of the session that is open, which is the
+first cycle in which ``status`` shows the commit. An arm check therefore never
+reads a commit tail that is about to move.
 
 Bank access
 -----------

@@ -106,7 +106,9 @@ module yl_toe
   rx_event_t    rx_evt;
   logic         pay_valid;
   rx_pay_t      pay;
-  logic         egr_overflow;
+  len_t         egr_room;
+  logic         egr_resv_valid;
+  len_t         egr_resv_len;
   rx_verdict_t  verdict;
   logic         rx_frame;
   logic [NUM_RX_DROPS-1:0] rx_drop;
@@ -116,6 +118,8 @@ module yl_toe
   logic [NumSessions-1:0] data_req;
   logic [NumSessions-1:0] ctl_req;
   ctl_kind_e    ctl_kind       [NumSessions];
+  logic [NumSessions-1:0] rst_answer;
+  seq_t         rst_seq        [NumSessions];
   ack_note_t    ack_note;
   kill_t        kill;
   evt_t         tcp_evt;
@@ -208,23 +212,25 @@ module yl_toe
   yl_rx_parse #(
     .NumSessions(NumSessions)
   ) u_rx_parse (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .cfg_i         (cfg),
-    .sess_cfg_i    (sess_cfg),
-    .match_en_i    (match_en),
-    .rx_valid_i    (rx_valid),
-    .rx_word_i     (rx_word),
-    .rx_hint_o     (rx_hint),
-    .rx_hdr_valid_o(rx_hdr_valid),
-    .rx_hdr_o      (rx_hdr),
-    .rx_evt_valid_o(rx_evt_valid),
-    .rx_evt_o      (rx_evt),
-    .pay_valid_o   (pay_valid),
-    .pay_o         (pay),
-    .egr_overflow_i(egr_overflow),
-    .rx_frame_o    (rx_frame),
-    .rx_drop_o     (rx_drop)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg),
+    .sess_cfg_i      (sess_cfg),
+    .match_en_i      (match_en),
+    .rx_valid_i      (rx_valid),
+    .rx_word_i       (rx_word),
+    .rx_hint_o       (rx_hint),
+    .rx_hdr_valid_o  (rx_hdr_valid),
+    .rx_hdr_o        (rx_hdr),
+    .rx_evt_valid_o  (rx_evt_valid),
+    .rx_evt_o        (rx_evt),
+    .pay_valid_o     (pay_valid),
+    .pay_o           (pay),
+    .egr_room_i      (egr_room),
+    .egr_resv_valid_o(egr_resv_valid),
+    .egr_resv_len_o  (egr_resv_len),
+    .rx_frame_o      (rx_frame),
+    .rx_drop_o       (rx_drop)
   );
 
   yl_tcp_state #(
@@ -253,6 +259,8 @@ module yl_toe
     .data_req_o    (data_req),
     .ctl_req_o     (ctl_req),
     .ctl_kind_o    (ctl_kind),
+    .rst_answer_o  (rst_answer),
+    .rst_seq_o     (rst_seq),
     .ack_note_o    (ack_note),
     .kill_o        (kill),
     .evt_o         (tcp_evt)
@@ -301,6 +309,7 @@ module yl_toe
     .tick_i         (tick_i),
     .cfg_i          (cfg),
     .cmd_i          (cmd),
+    .kill_i         (kill),
     .status_i       (status),
     .data_req_i     (data_req),
     .ctl_req_i      (ctl_req),
@@ -436,6 +445,7 @@ module yl_toe
     .status_i        (status),
     .spec_busy_i     (spec_busy),
     .in_flight_i     (in_flight),
+    .ctl_req_i       (ctl_req),
     .kill_i          (kill),
     .ing_open_o      (ing_open),
     .ing_claim_o     (ing_claim),
@@ -447,7 +457,9 @@ module yl_toe
     .rec_free_i      (rec_free),
     .pay_valid_i     (pay_valid),
     .pay_i           (pay),
-    .egr_overflow_o  (egr_overflow),
+    .egr_room_o      (egr_room),
+    .egr_resv_valid_i(egr_resv_valid),
+    .egr_resv_len_i  (egr_resv_len),
     .verdict_i       (verdict),
     .tpl_wr_o        (tpl_wr),
     .tpl_rsp_i       (tpl_rsp),
@@ -462,6 +474,13 @@ module yl_toe
   // AXI protection bits carry no meaning here
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
+
+  // The SYN_SENT RST answer waits for a scheduler input
+  logic unused_rst_answer;
+  always_comb begin
+    unused_rst_answer = ^rst_answer;
+    for (int s = 0; s < NumSessions; s++) unused_rst_answer ^= ^rst_seq[s];
+  end
 
 `ifndef SYNTHESIS
   // Frame in the builder's prep slot

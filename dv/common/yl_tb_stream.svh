@@ -194,6 +194,15 @@ class yl_strat_request;
   bit          answered;
   bit          accepted;
   int unsigned reason;
+
+  // Presented in cycle at, or as soon as possible when negative
+  longint      at = -1;
+
+  // The environment model decides and checks the answer, allowed holds one bit per reason
+  bit          model_checked;
+  bit          strict = 1;
+  bit [15:0]   allowed;
+  bit          decided;
 endclass
 
 // Every request must be answered a fixed number of cycles later, in order
@@ -254,8 +263,8 @@ class yl_strat_driver;
             if (vif.rsp_op != head.op[1:0])
               errors.push_back($sformatf("cycle %0d: response op %0d for a request op %0d", cycle,
                                          vif.rsp_op, head.op));
-            if (vif.rsp_accepted != head.expect_accept || (!head.expect_accept &&
-                vif.rsp_reason != head.expect_reason[3:0]))
+            if (!head.model_checked && (vif.rsp_accepted != head.expect_accept || (!head.expect_accept &&
+                vif.rsp_reason != head.expect_reason[3:0])))
               errors.push_back($sformatf(
                   "cycle %0d: op %0d session %0d answered accepted %0b reason %0d, expected %0b reason %0d",
                   cycle, head.op, head.session, vif.rsp_accepted, vif.rsp_reason,
@@ -275,7 +284,10 @@ class yl_strat_driver;
 
       // Present the next request, from the last cycle in reset on
       vif.valid <= 0;
-      if (reset_hold <= 2 && pending.try_get(request)) begin
+      if (reset_hold <= 2 && pending.try_peek(request) && request.at <= now_cycle()) begin
+        void'(pending.try_get(request));
+        if (request.at >= 0 && request.at != now_cycle())
+          errors.push_back($sformatf("request for cycle %0d presented in cycle %0d", request.at, now_cycle()));
         request.cycle = now_cycle();
         requests++;
         vif.valid       <= 1;

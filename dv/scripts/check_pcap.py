@@ -63,6 +63,14 @@ def fcs_of(body):
     return struct.pack("<I", zlib.crc32(body) & 0xFFFFFFFF)
 
 
+def abort_ending_ok(frame):
+    """An aborted frame ends with the complement of the FCS of the bytes before it."""
+    if len(frame) < 4:
+        return False
+    expected = (~zlib.crc32(frame[:-4])) & 0xFFFFFFFF
+    return frame[-4:] == struct.pack("<I", expected)
+
+
 def check_frame(frame):
     """Return a set of defects found by zlib and scapy."""
     defects = set()
@@ -141,13 +149,20 @@ FAULT_DEFECTS = {
 }
 
 
-def check_capture(path, faults, label):
+def check_capture(path, faults, label, aborted=frozenset()):
     """Check one capture, return the number of failures."""
     failures = 0
     frames = read_pcap(path)
     rows = run_tshark(path)
     flags = {}
     for number, (_, _, frame) in enumerate(frames, start=1):
+        # A frame cut with /E/ carries the complement of its FCS and nothing else is checked
+        if number - 1 in aborted:
+            if not abort_ending_ok(frame):
+                print(f"  {label} frame {number}: aborted, but its last four bytes are not the complement "
+                      f"of the FCS")
+                failures += 1
+            continue
         fault = faults.get(number - 1, "RX_GOOD")
         expected = FAULT_DEFECTS.get(fault)
         if expected is None:
@@ -186,7 +201,7 @@ def check_capture(path, faults, label):
             if message and ("Retransmission" in message or "Dup" in message or "ZeroWindow" in message
                             or "unseen" in message or "previous segment" in message.lower()):
                 flags[message] = flags.get(message, 0) + 1
-    print(f"{label}: {len(frames)} frames, {failures} failures")
+    print(f"{label}: {len(frames)} frames ({len(aborted)} aborted), {failures} failures")
     for message, count in sorted(flags.items()):
         print(f"  tshark analysis: {count} x {message}")
     return failures
@@ -264,6 +279,15 @@ def self_test():
                 status = f"tshark flags {sorted(seen) or 'nothing'}"
                 failures += 1
             print(f"  self-test {name}: {status}")
+
+    # Abort ending: the complement of the FCS passes, a plain bad FCS does not
+    cut = good[:40]
+    ending = struct.pack("<I", (~zlib.crc32(cut)) & 0xFFFFFFFF)
+    for name, frame, expected in [("abort ending", cut + ending, True), ("abort with a bad FCS", bad_fcs, False)]:
+        status = "ok" if abort_ending_ok(frame) == expected else "wrong verdict"
+        if status != "ok":
+            failures += 1
+        print(f"  self-test {name}: {status}")
     print(f"self-test: {failures} failures")
     return failures
 
@@ -289,7 +313,11 @@ def main():
                 for line in notes.read_text().splitlines():
                     index, _, fault = line.partition(" ")
                     faults[int(index)] = fault.strip()
-            failures += check_capture(tx_path, {}, "transmitted")
+            aborted = set()
+            aborted_notes = outdir / "tx_aborted.txt"
+            if aborted_notes.exists():
+                aborted = {int(line) for line in aborted_notes.read_text().split()}
+            failures += check_capture(tx_path, {}, "transmitted", aborted)
             failures += check_capture(rx_path, faults, "received")
             merge(outdir, tx_path, rx_path)
     except (RuntimeError, ValueError) as error:

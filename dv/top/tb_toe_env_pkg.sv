@@ -10,6 +10,16 @@ package tb_toe_env_pkg;
   localparam int ORDER_DROP_ANY = -2;
   localparam int RX_IN_TRANSIT_LIMIT = 1400;
 
+  // Cycles of session state an ARM check may have seen, and the reach of a received RST
+  localparam int ARM_HISTORY = 9;
+  localparam int KILL_SLACK = 10;
+
+  function automatic string refuse_name(int unsigned reason);
+    refuse_e value;
+    value = refuse_e'(reason);
+    return value.name();
+  endfunction
+
   function automatic string code_name(int unsigned code);
     evt_code_e value;
     value = evt_code_e'(code);
@@ -70,6 +80,10 @@ package tb_toe_env_pkg;
     int          last_tx_session = -1;
     toe_segment  tx_note_queue[$];
 
+    // Sessions whose TCP behaviour a test checks itself, with their m_rx beats
+    bit          own_checks[NUM_SESSIONS];
+    mailbox #(yl_rx_beat) own_rx = new();
+
     function new(virtual yl_axil_if axil_vif, virtual yl_axis_if order_vif,
                  virtual yl_axis_if rx_vif, virtual yl_evt_if evt_vif,
                  virtual yl_strat_if strat_vif, virtual yl_xgmii_if rxd_vif,
@@ -92,6 +106,9 @@ package tb_toe_env_pkg;
       tx_pcap  = new({outdir, "/tx.pcap"});
       rx_pcap  = new({outdir, "/rx.pcap"});
       rx_notes = $fopen({outdir, "/rx_faults.txt"}, "w");
+      tx_abort_notes = $fopen({outdir, "/tx_aborted.txt"}, "w");
+      spec = new();
+      foreach (templates[i]) templates[i] = new(i);
     endfunction
 
     function void make_session_config(toe_session s);
@@ -145,6 +162,7 @@ package tb_toe_env_pkg;
         watch_payload();
         watch_events();
         peer_loop();
+        spec_watch();
       join_none
     endtask
 
@@ -222,6 +240,8 @@ package tb_toe_env_pkg;
       s.peer_outbox.delete();
       s.ack_due       = -1;
       s.peer_fin_queued = 0;
+      s.window_refused = 0;
+      s.peer_silent = 0;
       if (!s.peer_iss_fixed) begin
         s.peer_iss = $urandom;
         if ($urandom_range(1)) s.peer_iss[31] = 1;
@@ -231,6 +251,7 @@ package tb_toe_env_pkg;
 
     task automatic close_session(toe_session s);
       s.close_pending = 1;
+      spec_close(s, now_cycle(), now_cycle() + 60);
       write_reg(s.session_reg(SESS_CMD), {30'd0, CMD_VALUE_CLOSE});
     endtask
 
@@ -244,6 +265,7 @@ package tb_toe_env_pkg;
         s.expect_event(EVT_RESET, 0, now_cycle());
       end
       s.state = TCP_CLOSED;
+      spec_kill(s, now_cycle(), now_cycle() + 60);
       write_reg(s.session_reg(SESS_CMD), {30'd0, CMD_VALUE_ABORT});
     endtask
 
@@ -310,8 +332,14 @@ package tb_toe_env_pkg;
       forever begin
         toe_session s;
         orders.started.get(order);
+
+        // Decide after the strategy model has checked an ARM of the cycle before
+        #2;
         s = sessions[order.session];
         if (!(s.state == TCP_ESTABLISHED && !s.close_pending)) order.verdict = ODROP_STATE;
+        else if (spec.phase != SPEC_IDLE && spec.session == order.session &&
+                 order.first_cycle >= spec.arm_cycle + 1)
+          order.verdict = ODROP_SPEC;
         else if (order.bad_keep) order.verdict = ORDER_DROP_ANY;
         else if (order.data.size() > s.eff_mss) order.verdict = ODROP_OVERMSS;
         else if (s.bank_free() < s.eff_mss || s.segments.size() - first_live(s) >= NUM_RECORDS)
@@ -319,8 +347,9 @@ package tb_toe_env_pkg;
         else order.verdict = ORDER_TAKEN;
         hit(order.verdict == ORDER_TAKEN ? "order taken" : $sformatf("order dropped %0d", order.verdict));
         if (trace)
-          note($sformatf("order for session %0d, %0d bytes, tkeep hole %0b, first beat at cycle %0d, verdict %0d",
-                         order.session, order.data.size(), order.bad_keep, order.first_cycle, order.verdict));
+          note($sformatf("order for session %0d, %0d bytes, tkeep hole %0b, first beat at cycle %0d, verdict %0d, room %0d, records %0d",
+                         order.session, order.data.size(), order.bad_keep, order.first_cycle, order.verdict,
+                         s.bank_free(), s.segments.size() - first_live(s)));
         if (order.verdict != ORDER_TAKEN) begin
           s.orders_dropped++;
           if (order.verdict == ORDER_DROP_ANY) begin
@@ -338,6 +367,9 @@ package tb_toe_env_pkg;
       yl_order order;
       forever begin
         orders.done.get(order);
+
+        // Commit after the verdict of a packet whose first beat is also its last
+        #3;
         sessions[order.session].queued_bytes -= order.data.size();
         if (order.verdict != ORDER_TAKEN && order.stalls != 0)
           error($sformatf("dropped order of session %0d held tready low for %0d cycles after its first beat",
@@ -523,6 +555,7 @@ package tb_toe_env_pkg;
 
       cycle = item.fcs_cycle;
       if (item.session < 0) return;
+      if (own_checks[item.session]) return;
       s = sessions[item.session];
       f = item.tcp;
       if (s.state == TCP_CLOSED) return;
@@ -557,6 +590,7 @@ package tb_toe_env_pkg;
         if (s.state != TCP_TIME_WAIT && f.seq == s.rcv_nxt) begin
           s.state = TCP_CLOSED;
           s.expect_event(EVT_RESET, 0, cycle);
+          spec_kill(s, cycle + 1, cycle + KILL_SLACK);
         end else if (s.state != TCP_TIME_WAIT && seq_before(s.rcv_nxt, f.seq) &&
                    seq_before(f.seq, s.rcv_nxt + receive_window())) begin
           owe_ack(s, cycle);
@@ -678,6 +712,7 @@ package tb_toe_env_pkg;
       yl_tx_item item;
       forever begin
         tx.frames.get(item);
+        if (item.aborted) $fwrite(tx_abort_notes, "%0d\n", tx_pcap.records);
         tx_pcap.write(item.lane_bytes, item.start_cycle);
         tx_frames_seen++;
         check_tx(item);
@@ -717,6 +752,15 @@ package tb_toe_env_pkg;
       toe_session s;
       string      tag;
 
+      if (spec_on_lane.size() != 0 && spec_on_lane[0].start_cycle == item.start_cycle) begin
+        toe_spec_frame frame;
+        frame = spec_on_lane.pop_front();
+        hit($sformatf("tx frame of %0d words", (item.words < 10) ? item.words : 10 * (item.words / 10)));
+        last_tx_end = item.end_cycle;
+        last_tx_session = frame.session;
+        check_spec_tx(item, frame);
+        return;
+      end
       if (item.aborted) begin
         error($sformatf("frame aborted with /E/ at cycle %0d, no speculative frame exists",
                         item.end_cycle));
@@ -741,6 +785,7 @@ package tb_toe_env_pkg;
       hit($sformatf("tx FCS ends in lane %0d", (item.lane_bytes.size() + 7) % 8));
       if (f.vlan_en) hit("tx VLAN tag");
       if (f.tcp_csum == 0) hit("tx TCP checksum 0x0000");
+      if (own_checks[s.index]) return;
 
       if (f.flags == TCP_SYN) begin
         check_syn(s, f, item, tag);
@@ -792,6 +837,9 @@ package tb_toe_env_pkg;
     endfunction
 
     function void check_fin(toe_session s, yl_frame f, string tag);
+      if (!s.fin_sent && (spec.phase != SPEC_IDLE && spec.session == s.index ||
+                          lane_spec != null && lane_spec.session == s.index))
+        error({tag, ": FIN while a speculative frame of the session is armed or on the wire"});
       if (f.seq != s.commit_tail)
         error($sformatf("%s: FIN sequence, expected commit tail %08x", tag, s.commit_tail));
       if (!s.fin_sent) begin
@@ -875,7 +923,7 @@ package tb_toe_env_pkg;
         foreach (f.payload[i]) s.peer_received.push_back(f.payload[i]);
         s.peer_rcv_nxt += f.payload.size();
         schedule_ack(s);
-      end else begin
+      end else if (!s.peer_silent) begin
         peer_send_ack(s);
       end
     endfunction
@@ -889,8 +937,9 @@ package tb_toe_env_pkg;
         s.probes++;
         hit("tx window probe");
         check_ack_field(s, f, tag);
-        if (s.next_unsent >= s.segments.size())
-          error({tag, ": window probe with no data waiting"});
+        if (s.next_unsent >= s.segments.size()) begin
+          if (!s.window_refused) error({tag, ": window probe with no data waiting"});
+        end
         else if (!seq_before(s.right_edge, s.snd_nxt + s.segments[s.next_unsent].data.size()))
           error({tag, ": window probe while the segment fits the window"});
         if (s.answer_probes) peer_send_ack(s);
@@ -948,6 +997,10 @@ package tb_toe_env_pkg;
       yl_rx_beat beat;
       forever begin
         payload.beats.get(beat);
+        if (own_checks[beat.session]) begin
+          void'(own_rx.try_put(beat));
+          continue;
+        end
         if (group.size() != 0 && beat.session != group[0].session)
           error($sformatf("m_rx beat for session %0d inside a segment of session %0d", beat.session,
                           group[0].session));
@@ -1052,8 +1105,8 @@ package tb_toe_env_pkg;
         end
       end
       if (found < item.count) begin
-        error($sformatf("event %s of session %0d count %0d, only %0d expected", name, item.session,
-                        item.count, found));
+        error($sformatf("event %s of session %0d count %0d reason %02x, only %0d expected", name, item.session,
+                        item.count, item.reason, found));
       end else if (!any && item.reason != reason) begin
         error($sformatf("event %s of session %0d reason %02x, expected %02x", name, item.session,
                         item.reason, reason));
@@ -1087,6 +1140,962 @@ package tb_toe_env_pkg;
       queue_strat(op, session, 0, 0, REFUSE_NOT_ARMED);
     endfunction
 
+    // Speculative path model
+
+    toe_template      templates[NUM_TEMPLATES];
+    toe_spec_frame    spec;
+    toe_spec_frame    lane_spec;
+    toe_spec_frame    spec_on_lane[$];
+    toe_disarm_expect disarm_expects[$];
+    arm_view_t        arm_views[NUM_SESSIONS][$];
+    yl_strat_request  strat_decided[longint];
+    yl_strat_request  arm_check;
+    yl_strat_request  arm_deferred;
+    bit               lane_in_frame;
+    longint           lane_start = -1;
+    longint           last_frame_end = -1;
+    longint           spec_end_cycle = -1000;
+    bit               order_in_packet;
+    int               spec_reset_hold;
+    int               tx_abort_notes;
+    int               measure_min[string];
+    int               measure_max[string];
+    int unsigned      measure_count[string];
+
+    function void measure(string name, int value);
+      if (!measure_count.exists(name)) begin
+        measure_min[name]   = value;
+        measure_max[name]   = value;
+        measure_count[name] = 0;
+      end
+      if (value < measure_min[name]) measure_min[name] = value;
+      if (value > measure_max[name]) measure_max[name] = value;
+      measure_count[name]++;
+    endfunction
+
+    // Words on the lane from the /S/ word through the /T/ word
+    function int unsigned frame_words(int unsigned bytes);
+      int unsigned on_lane;
+      on_lane = ((bytes < 60) ? 60 : bytes) + 4;
+      return 1 + (on_lane + 1 + 7) / 8;
+    endfunction
+
+    function int unsigned longest_frame();
+      int unsigned longest;
+      longest = 0;
+      foreach (sessions[i]) begin
+        toe_session s;
+        int unsigned payload;
+        s = sessions[i];
+        if (s.state == TCP_CLOSED) continue;
+        payload = (s.state == TCP_SYN_SENT || s.eff_mss == 0) ? s.mss : s.eff_mss;
+        if (frame_words(54 + 4 * s.vlan_en + payload) > longest)
+          longest = frame_words(54 + 4 * s.vlan_en + payload);
+      end
+      return longest;
+    endfunction
+
+    // Template programming
+
+    function bit [15:0] template_desc(int unsigned index, bit [4:0] offset);
+      return TPL_DESC_BASE + 16'(TPL_DESC_STRIDE * index) + {11'd0, offset};
+    endfunction
+
+    function bit template_locked(int unsigned index);
+      return spec.phase != SPEC_IDLE && spec.template_id == index ||
+             lane_spec != null && lane_spec.template_id == index;
+    endfunction
+
+    function toe_template random_template(int unsigned index, int unsigned length, int unsigned fields);
+      toe_template shape;
+      shape = new(index);
+      shape.length = length;
+      foreach (shape.payload[i]) shape.payload[i] = 8'($urandom);
+      for (int f = 0; f < fields && f < NUM_FIELDS; f++) begin
+        int unsigned width;
+        bit clash;
+        width = $urandom_range(FIELD_MAX_BYTES, 1);
+        if (width + 2 > length) width = length - 2;
+        shape.width[f]  = width;
+        shape.offset[f] = $urandom_range(length - 2 - width);
+        clash = 0;
+        for (int g = 0; g < f; g++)
+          if (shape.used[g] && shape.offset[f] < shape.offset[g] + shape.width[g] &&
+              shape.offset[g] < shape.offset[f] + width)
+            clash = 1;
+        shape.used[f] = !clash;
+      end
+      return shape;
+    endfunction
+
+    // Write descriptor and payload, then VALID, each answered as the layout rules say
+    task automatic write_template(toe_template shape);
+      bit       locked;
+      bit [1:0] want;
+      int unsigned index;
+      index  = shape.index;
+      locked = template_locked(index);
+      want   = locked ? RESP_SLVERR : RESP_OKAY;
+      write_reg(template_desc(index, TPL_VALID), 0, want);
+      write_reg(template_desc(index, TPL_LEN), shape.length, want);
+      for (int f = 0; f < NUM_FIELDS; f++)
+        write_reg(template_desc(index, TPL_FIELD0 + 5'(TPL_FIELD_STRIDE * f)), shape.field_word(f), want);
+      for (int i = 0; i < (shape.length + 3) / 4; i++)
+        write_reg(TPL_DATA_BASE + 16'(TPL_DATA_STRIDE * index + 4 * i),
+                  {shape.payload[4*i+3], shape.payload[4*i+2], shape.payload[4*i+1], shape.payload[4*i]},
+                  want);
+      write_reg(template_desc(index, TPL_VALID), 1, (locked || !shape.layout_ok()) ? RESP_SLVERR : RESP_OKAY);
+      if (locked) return;
+      shape.valid = shape.layout_ok();
+      templates[index] = shape;
+    endtask
+
+    // Expected frame
+
+    function bit [15:0] byte_weight(bit [7:0] value, int unsigned offset);
+      return offset[0] ? {8'd0, value} : {value, 8'd0};
+    endfunction
+
+    // Bound fields over the placeholder, fixup kept so that the payload sum does not change
+    function bytes_t spec_payload(toe_spec_frame frame, output bit fixup_zero);
+      bytes_t      data;
+      bit [31:0]   acc;
+      bit [15:0]   fixup;
+      int unsigned last;
+      data = frame.placeholder;
+      last = data.size() - 1;
+      acc  = byte_weight(data[last-1], last - 1) + byte_weight(data[last], last);
+      for (int f = 0; f < NUM_FIELDS; f++) begin
+        if (!frame.shape.used[f] || !frame.bound[f]) continue;
+        for (int i = 0; i < frame.shape.width[f]; i++) begin
+          int unsigned at;
+          bit [7:0]    value;
+          at    = frame.shape.offset[f] + i;
+          value = frame.value[f][8*(frame.shape.width[f]-1-i)+:8];
+          acc  += byte_weight(data[at], at);
+          acc  += {16'd0, ~byte_weight(value, at)};
+          data[at] = value;
+        end
+      end
+      fixup = fold16(acc);
+      fixup_zero = (fixup == 16'h0000 || fixup == 16'hFFFF);
+      if (last[0]) begin
+        data[last-1] = fixup[15:8];
+        data[last]   = fixup[7:0];
+      end else begin
+        data[last-1] = fixup[7:0];
+        data[last]   = fixup[15:8];
+      end
+      return data;
+    endfunction
+
+    function bytes_t spec_frame_bytes(toe_spec_frame frame, bit [31:0] ack, output bit fixup_zero);
+      toe_session s;
+      yl_frame    f;
+      s          = sessions[frame.session];
+      f          = new();
+      f.dst_mac  = s.remote_mac;
+      f.src_mac  = globals.local_mac;
+      f.vlan_en  = s.vlan_en;
+      f.vlan_tci = s.vlan_tci;
+      f.ip_ttl   = globals.ttl;
+      f.ip_src   = s.local_ip;
+      f.ip_dst   = s.remote_ip;
+      f.sport    = s.local_port;
+      f.dport    = s.remote_port;
+      f.seq      = frame.seq;
+      f.ack      = ack;
+      f.flags    = TCP_ACK | TCP_PSH;
+      f.window   = globals.rcv_wnd;
+      f.payload  = spec_payload(frame, fixup_zero);
+      return f.pack();
+    endfunction
+
+    // Cycle in which frame byte at is on the lane
+    function longint lane_cycle(toe_spec_frame frame, int unsigned at);
+      return frame.start_cycle + 1 + at / 8;
+    endfunction
+
+    function longint field_cycle(toe_spec_frame frame, int unsigned field);
+      return lane_cycle(frame, frame.header_bytes + frame.shape.offset[field]);
+    endfunction
+
+    // Arm checks
+
+    function arm_view_t make_view(toe_session s, longint cycle);
+      arm_view_t view;
+      int unsigned live;
+      view.cycle            = cycle;
+      view.spec_busy        = spec.phase != SPEC_IDLE;
+      view.spec_busy_unsure = spec.phase == SPEC_TAIL || spec.phase == SPEC_IDLE && cycle <= spec_end_cycle + 2;
+      view.state            = s.state;
+      view.close_pending    = s.close_pending;
+
+      // A packet whose first beat is in the check cycle loses to the ARM
+      view.ingress_open     = s.ingress_open && s.ingress_first != cycle;
+      view.ingress_ending   = view.ingress_open && s.ingress_last == cycle;
+      view.eff_mss          = s.eff_mss;
+      view.commit_tail      = s.commit_tail;
+      view.rcv_nxt          = s.rcv_nxt;
+      if (s.state == TCP_CLOSED) return view;
+      view.unsent        = s.next_unsent != s.segments.size();
+
+      // The model moves snd_nxt when the frame has ended, the engine at its last payload word
+      view.unsent_unsure = view.unsent && (lane_in_frame || cycle <= last_frame_end + 2);
+      live = first_live(s);
+      view.rtx_possible = s.fast_rtx_allowed || live < s.segments.size() &&
+                          s.segments[live].first_sent >= 0 &&
+                          cycle - s.segments[live].first_sent >= (globals.rto_init - 1) * TICK_CYCLES;
+      view.window       = int'(s.right_edge - s.snd_nxt);
+      view.bank_free    = s.bank_free();
+      view.records_full = s.segments.size() - live >= NUM_RECORDS;
+      return view;
+    endfunction
+
+    function refuse_e arm_reason(arm_view_t view, toe_template shape, bit busy, bit ingress, bit unsent,
+                                 bit retransmit, bit room);
+      if (busy) return REFUSE_SPEC_BUSY;
+      if (view.state != TCP_ESTABLISHED) return REFUSE_NOT_ESTAB;
+      if (view.close_pending) return REFUSE_CLOSE_PEND;
+      if (ingress) return REFUSE_INGRESS_OPEN;
+      if (unsent) return REFUSE_UNSENT;
+      if (retransmit) return REFUSE_RETRANSMIT;
+      if (!shape.valid || shape.length > view.eff_mss) return REFUSE_TEMPLATE;
+      if (view.window < int'(shape.length)) return REFUSE_WINDOW;
+      if (view.records_full || view.bank_free < shape.length || room) return REFUSE_ROOM;
+      return REFUSE_NONE;
+    endfunction
+
+    // Every reason the view allows, trying both values of each condition that is not sure
+    function bit [15:0] arm_allowed(arm_view_t view, toe_template shape);
+      bit [15:0] allowed;
+      allowed = 0;
+      for (int combo = 0; combo < 32; combo++) begin
+        bit busy;
+        bit ingress;
+        bit unsent;
+        bit retransmit;
+        bit room;
+        busy       = view.spec_busy;
+        ingress    = view.ingress_open;
+        unsent     = view.unsent;
+        retransmit = 0;
+        room       = 0;
+        if (combo[0]) begin
+          if (!view.spec_busy_unsure) continue;
+          busy = !busy;
+        end
+        if (combo[1]) begin
+          if (!view.ingress_ending) continue;
+          ingress = 0;
+          unsent  = 1;
+        end
+        if (combo[2]) begin
+          if (!view.unsent_unsure) continue;
+          unsent = !unsent;
+        end
+        if (combo[3]) begin
+          if (!view.rtx_possible) continue;
+          retransmit = 1;
+        end
+        if (combo[4]) continue;
+        allowed[arm_reason(view, shape, busy, ingress, unsent, retransmit, room)] = 1;
+      end
+      return allowed;
+    endfunction
+
+    function bit view_at(int unsigned session, longint cycle, output arm_view_t view);
+      for (int i = 0; i < arm_views[session].size(); i++) begin
+        if (arm_views[session][i].cycle == cycle) begin
+          view = arm_views[session][i];
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function bit holds(const ref bit [31:0] values[$], input bit [31:0] value);
+      foreach (values[i]) if (values[i] == value) return 1;
+      return 0;
+    endfunction
+
+    function string allowed_text(bit [15:0] allowed);
+      string text;
+      text = "";
+      for (int i = 0; i < 16; i++) begin
+        refuse_e reason;
+        reason = refuse_e'(i);
+        if (allowed[i]) text = {text, (text == "") ? "" : "/", (i == 0) ? "accepted" : reason.name()};
+      end
+      return text;
+    endfunction
+
+    function void arm_frame(yl_strat_request request, longint check);
+      toe_session s;
+      arm_view_t  view;
+      s = sessions[request.session];
+      spec              = new();
+      spec.phase        = SPEC_ARMED;
+      spec.session      = request.session;
+      spec.template_id  = request.template_id;
+      spec.shape        = templates[request.template_id];
+      spec.placeholder  = spec.shape.bytes();
+      spec.arm_cycle    = request.cycle;
+      spec.reserved     = 1;
+      spec.header_bytes = 54 + 4 * s.vlan_en;
+
+      // A zero limit ends the reservation at the response
+      if (globals.resv_limit == 0) begin
+        spec.reserved    = 0;
+        spec.lapse_cycle = request.cycle + 2;
+      end
+      void'(view_at(request.session, check, view));
+      spec.seq = view.commit_tail;
+      for (longint cycle = check - ARM_HISTORY; cycle <= check; cycle++)
+        if (view_at(request.session, cycle, view) && !holds(spec.acks, view.rcv_nxt))
+          spec.acks.push_back(view.rcv_nxt);
+      hit("spec arm accepted");
+      if (trace) note($sformatf("ARM of cycle %0d accepted: session %0d template %0d, seq %08x", request.cycle,
+                                request.session, request.template_id, spec.seq));
+    endfunction
+
+    function void decide_arm(yl_strat_request request, longint check);
+      toe_session  s;
+      toe_template shape;
+      bit [15:0]   allowed;
+      arm_view_t   view;
+      s     = sessions[request.session];
+      shape = templates[request.template_id];
+      allowed = 0;
+      if (request.strict) begin
+        void'(view_at(request.session, check, view));
+        allowed = arm_allowed(view, shape);
+      end else begin
+        arm_view_t now_view;
+        void'(view_at(request.session, check, now_view));
+
+        // Port-side conditions are exact, so only session state is taken from the cycles before
+        for (longint cycle = check - ARM_HISTORY; cycle <= check; cycle++) begin
+          if (!view_at(request.session, cycle, view)) continue;
+          view.spec_busy        = now_view.spec_busy;
+          view.spec_busy_unsure = now_view.spec_busy_unsure;
+          view.ingress_open     = now_view.ingress_open;
+          view.ingress_ending   = now_view.ingress_ending;
+          allowed |= arm_allowed(view, shape);
+        end
+      end
+      request.allowed = allowed;
+      request.decided = 1;
+      strat_decided[request.cycle] = request;
+      if ($countones(allowed) > 1) begin
+        arm_deferred = request;
+        hit("spec arm at a state change");
+      end else if (allowed[0]) begin
+        arm_frame(request, check);
+      end
+    endfunction
+
+    function void decide_request(yl_strat_request request, longint cycle);
+      bit [15:0] allowed;
+      bit recent;
+      allowed = 0;
+      recent  = spec.phase == SPEC_IDLE && cycle <= spec_end_cycle + 1;
+      case (request.op)
+        STRAT_BIND: begin
+          if (spec.phase == SPEC_IDLE) begin
+            allowed[REFUSE_NOT_ARMED] = 1;
+            if (recent) allowed[REFUSE_TOO_LATE] = 1;
+            if (recent) allowed[REFUSE_BAD_FIELD] = 1;
+          end else if (!spec.shape.used[request.field]) begin
+            allowed[REFUSE_BAD_FIELD] = 1;
+          end else if (spec.start_cycle >= 0 && cycle > field_cycle(spec, request.field) - 2) begin
+            allowed[REFUSE_TOO_LATE] = 1;
+          end else begin
+            allowed[REFUSE_NONE] = 1;
+            spec.bound[request.field]      = 1;
+            spec.value[request.field]      = request.value;
+            spec.bind_cycle[request.field] = cycle;
+            hit("spec bind accepted");
+          end
+        end
+        STRAT_COMMIT: begin
+          if (spec.phase != SPEC_ARMED) begin
+            allowed[REFUSE_NOT_ARMED] = 1;
+          end else if (sessions[spec.session].state != TCP_ESTABLISHED) begin
+            allowed[REFUSE_NOT_ESTAB] = 1;
+          end else begin
+            allowed[REFUSE_NONE] = 1;
+            spec.phase         = SPEC_COMMITTED;
+            spec.commit_cycle  = cycle;
+            spec.longest_words = longest_frame();
+            hit(spec.reserved ? "spec commit, port reserved" : "spec commit, reservation lapsed");
+          end
+        end
+        STRAT_CANCEL: begin
+          case (spec.phase)
+            SPEC_IDLE: begin
+              allowed[REFUSE_NOT_ARMED] = 1;
+              if (recent) allowed[REFUSE_TOO_LATE] = 1;
+            end
+            SPEC_ARMED, SPEC_COMMITTED: begin
+              allowed[REFUSE_NONE] = 1;
+              hit(spec.phase == SPEC_ARMED ? "spec cancel of an armed frame" : "spec cancel before /S/");
+              spec = new();
+            end
+            SPEC_ON_WIRE: begin
+              if (spec.abort_cycle >= 0) begin
+                allowed = 16'hFFFF;
+              end else if (cycle < spec.last_word_cycle) begin
+                allowed[REFUSE_NONE] = 1;
+                spec.abort_cycle  = cycle + 1;
+                spec.abort_reason = REFUSE_NONE;
+                measure("cancel_honored_before_last_word", int'(spec.last_word_cycle - cycle));
+                if (spec.last_word_cycle - cycle == 1) hit("spec cancel one cycle before the last payload word");
+                else if (cycle == spec.start_cycle) hit("spec cancel in the /S/ cycle");
+                else hit("spec cancel on the wire");
+                if (spec.last_word_cycle - cycle == 1 && fcs_spills(spec))
+                  hit("spec cancel one cycle before the last payload word, FCS in the next word");
+                spec_end_cycle = cycle + 1;
+                spec = new();
+              end else begin
+                allowed[REFUSE_TOO_LATE] = 1;
+                measure("cancel_refused_at_last_word", int'(cycle - spec.last_word_cycle));
+                hit("spec cancel in the cycle of the last payload word");
+                if (fcs_spills(spec)) hit("spec cancel in the cycle of the last payload word, FCS in the next word");
+              end
+            end
+            default: allowed[REFUSE_TOO_LATE] = 1;
+          endcase
+        end
+        default: allowed = 16'hFFFF;
+      endcase
+      request.allowed = allowed;
+      request.decided = 1;
+      strat_decided[cycle] = request;
+    endfunction
+
+    function bit fcs_spills(toe_spec_frame frame);
+      int unsigned end_lane;
+      end_lane = (frame.header_bytes + frame.shape.length) % 8;
+      return end_lane == 0 || end_lane > 4;
+    endfunction
+
+    // Requests from tests
+
+    function yl_strat_request strat_send(int unsigned op, int unsigned session = 0, int unsigned template_id = 0,
+                                         int unsigned field = 0, bit [63:0] value = 0, longint at = -1,
+                                         bit strict = 0);
+      yl_strat_request request;
+      request               = new();
+      request.op            = op;
+      request.session       = session;
+      request.template_id   = template_id;
+      request.field         = field;
+      request.value         = value;
+      request.at            = at;
+      request.model_checked = 1;
+      request.strict        = strict;
+      void'(strat.pending.try_put(request));
+      return request;
+    endfunction
+
+    task automatic strat_wait(yl_strat_request request);
+      longint start;
+      start = now_cycle();
+      while (!request.answered) begin
+        @(posedge misc.clk);
+        if (now_cycle() - start > 2000 && (request.at < 0 || now_cycle() > request.at + 2000)) begin
+          error($sformatf("strategy request op %0d never answered", request.op));
+          return;
+        end
+      end
+      #2;
+    endtask
+
+    // Block-made disarms
+
+    function void expect_disarm(int unsigned session, longint from, longint to, string cause);
+      toe_disarm_expect item;
+      item         = new();
+      item.session = session;
+      item.from    = from;
+      item.to      = to;
+      item.cause   = cause;
+      disarm_expects.push_back(item);
+    endfunction
+
+    // An exit from ESTABLISHED between from and to, as the ports can place it
+    function void spec_kill(toe_session s, longint from, longint to);
+      if (spec.phase == SPEC_IDLE || spec.session != s.index) return;
+      hit($sformatf("spec kill while %s", spec.phase.name()));
+      if (spec.phase == SPEC_ARMED) begin
+        expect_disarm(s.index, from, to + 3, "kill of an armed frame");
+        s.expect_event(EVT_ARM_REFUSED, REFUSE_NOT_ESTAB, to);
+        spec = new();
+        return;
+      end
+      spec.killed    = 1;
+      spec.kill_from = from;
+      spec.kill_to   = to;
+    endfunction
+
+    function void spec_close(toe_session s, longint from, longint to);
+      if (spec.phase != SPEC_ARMED || spec.session != s.index) return;
+      hit("spec close of an armed frame");
+      expect_disarm(s.index, from, to + 3, "CLOSE of an armed frame");
+      s.expect_event(EVT_ARM_REFUSED, REFUSE_CLOSE_PEND, to);
+      spec = new();
+    endfunction
+
+    // Lane events of the speculative frame
+
+    function void spec_started(longint cycle);
+      longint ready;
+      if (lane_spec != null) error($sformatf("cycle %0d: second speculative frame on the lane", cycle));
+      lane_spec = spec;
+      spec.start_cycle     = cycle;
+      spec.phase           = SPEC_ON_WIRE;
+      spec.last_word_cycle = cycle + 1 + (spec.header_bytes + spec.shape.length - 1) / 8;
+      spec_on_lane.push_back(spec);
+      if (trace)
+        note($sformatf("speculative /S/ in cycle %0d, session %0d, last payload word in cycle %0d", cycle,
+                       spec.session, spec.last_word_cycle));
+      ready = (spec.commit_cycle > spec.arm_cycle + 3) ? spec.commit_cycle : spec.arm_cycle + 3;
+      if (spec.killed) return;
+      if (spec.reserved && last_frame_end <= ready - 1) begin
+        if (cycle != ready + 2)
+          error($sformatf("cycle %0d: /S/ of the speculative frame, expected %0d (ARM %0d, COMMIT %0d, idle port)",
+                          cycle, ready + 2, spec.arm_cycle, spec.commit_cycle));
+        if (spec.commit_cycle >= spec.arm_cycle + 3) measure("commit_to_start", int'(cycle - spec.commit_cycle));
+        else hit("spec commit before the frame could start");
+      end else begin
+        measure("commit_to_start_busy", int'(cycle - ready));
+        measure("commit_to_start_busy_limit", int'(spec.longest_words + 3));
+        hit("spec commit on a busy port");
+        if (cycle - ready > spec.longest_words + 3)
+          error($sformatf("cycle %0d: /S/ of the speculative frame %0d cycles after max(COMMIT %0d, ARM %0d + 3), limit %0d words + 3",
+                          cycle, cycle - ready, spec.commit_cycle, spec.arm_cycle, spec.longest_words));
+      end
+    endfunction
+
+    function void spec_lane_word(longint cycle, bit [63:0] data, bit [7:0] ctrl);
+      int unsigned word;
+      bit          zero;
+      bytes_t      payload;
+      if (lane_spec == null || cycle <= lane_spec.start_cycle || cycle > lane_spec.last_word_cycle) return;
+      if (cycle == lane_spec.abort_cycle) return;
+
+      // An abort word carries no frame bytes, whatever cut the frame
+      for (int lane = 0; lane < 8; lane++) if (ctrl[lane] && data[8*lane+:8] == XG_ERROR) return;
+      word    = cycle - lane_spec.start_cycle - 1;
+      payload = spec_payload(lane_spec, zero);
+      for (int lane = 0; lane < 8; lane++) begin
+        int at;
+        at = 8 * word + lane - lane_spec.header_bytes;
+        if (at < 0 || at >= lane_spec.shape.length) continue;
+        for (int f = 0; f < NUM_FIELDS; f++) begin
+          if (!lane_spec.shape.used[f] || at < lane_spec.shape.offset[f] ||
+              at >= lane_spec.shape.offset[f] + lane_spec.shape.width[f])
+            continue;
+          if (!lane_spec.bound[f]) begin
+            error($sformatf("cycle %0d: placeholder byte %0d of unbound field %0d on the lane", cycle, at, f));
+          end else if (data[8*lane+:8] != payload[at] || ctrl[lane]) begin
+            error($sformatf("cycle %0d: field %0d byte %0d is %02x, bound %02x by the BIND of cycle %0d", cycle, f,
+                            at, data[8*lane+:8], payload[at], lane_spec.bind_cycle[f]));
+          end else if (cycle - lane_spec.bind_cycle[f] <= 2) begin
+            measure("bind_to_wire", int'(cycle - lane_spec.bind_cycle[f]));
+            if (8 * word + 7 - lane_spec.header_bytes >= lane_spec.shape.length - 2)
+              hit("spec bind two cycles before its word, fixup in the same word");
+            if (lane_spec.shape.offset[f] % 2) hit("spec bind at an odd offset");
+          end
+        end
+        if (at >= lane_spec.shape.length - 2) begin
+          bit [7:0] want;
+          want = payload[at];
+          if (!(data[8*lane+:8] == want || zero && data[8*lane+:8] inside {8'h00, 8'hFF}))
+            error($sformatf("cycle %0d: fixup byte %0d is %02x, expected %02x", cycle, at, data[8*lane+:8], want));
+        end
+      end
+    endfunction
+
+    function void spec_ended(longint cycle, bit aborted, bit [63:0] data, bit [7:0] ctrl);
+      toe_spec_frame frame;
+      toe_session    s;
+      frame = lane_spec;
+      lane_spec = null;
+      s = sessions[frame.session];
+      if (trace) note($sformatf("speculative frame ends in cycle %0d, aborted %0b", cycle, aborted));
+      frame.end_cycle = cycle;
+      spec_end_cycle  = cycle;
+
+      // A frame whose /T/ shares the last payload word keeps its commit point in this cycle
+      if (spec == frame && (aborted || frame.phase != SPEC_ON_WIRE)) spec = new();
+      if (!aborted) begin
+        if (frame.abort_cycle >= 0)
+          error($sformatf("cycle %0d: speculative frame completed, an abort was due in cycle %0d", cycle,
+                          frame.abort_cycle));
+        return;
+      end
+      s.spec_aborted++;
+      if (ctrl != 8'hF0 || data[63:32] != 32'h0707_07FE)
+        error($sformatf("cycle %0d: abort word %016x/%02x, expected /E/ in lane 4 and idle after it", cycle, data,
+                        ctrl));
+      if (cycle == frame.abort_cycle) begin
+        hit(frame.abort_reason == REFUSE_TOO_LATE ? "spec abort of an unbound field" : "spec abort by CANCEL");
+      end else if (frame.killed && cycle >= frame.kill_from + 1 && cycle <= frame.kill_to + 1 &&
+                   cycle <= frame.last_word_cycle) begin
+        hit("spec abort by a kill");
+        expect_disarm(frame.session, frame.kill_from, cycle + 3, "kill of a frame on the wire");
+        s.expect_event(EVT_ARM_REFUSED, REFUSE_NOT_ESTAB, cycle);
+      end else begin
+        error($sformatf("cycle %0d: speculative frame aborted with no CANCEL, kill or unbound field", cycle));
+      end
+    endfunction
+
+    // Commit point: the payload as sent joins the session's stream
+    function void spec_commit_point(longint cycle);
+      toe_session s;
+      toe_segment segment;
+      bit         zero;
+      s = sessions[spec.session];
+      spec.phase = SPEC_TAIL;
+      if (spec.killed) begin
+        if (spec.kill_to + 1 < cycle)
+          error($sformatf("cycle %0d: speculative frame reached its commit point after a kill in cycles %0d to %0d",
+                          cycle, spec.kill_from, spec.kill_to));
+        hit("spec frame completed after a kill");
+        return;
+      end
+      segment            = new();
+      segment.seq        = spec.seq;
+      segment.data       = spec_payload(spec, zero);
+      segment.committed  = cycle;
+      segment.first_sent = spec.start_cycle;
+      spec.segment       = segment;
+      s.segments.push_back(segment);
+      s.next_unsent  = s.segments.size();
+      s.commit_tail += spec.shape.length;
+      s.snd_nxt      = s.commit_tail;
+      s.spec_frames++;
+      hit("spec commit point");
+      if (trace) note($sformatf("commit point of session %0d in cycle %0d, snd_nxt %08x", s.index, cycle, s.snd_nxt));
+    endfunction
+
+    // Per-cycle model of the strategy port and the speculative frame on the lane
+    task automatic spec_watch();
+      forever begin
+        bit [63:0] data;
+        bit [7:0]  ctrl;
+        bit        taken;
+        bit        rsp_valid;
+        bit        rsp_accepted;
+        bit [3:0]  rsp_reason;
+        bit        disarm;
+        bit        tick;
+        bit        beat;
+        bit        beat_last;
+        bit [4:0]  beat_session;
+        longint    cycle;
+        yl_strat_request request;
+
+        @(posedge misc.clk);
+        data         = tx.vif.d;
+        ctrl         = tx.vif.c;
+        taken        = strat.vif.valid && strat.vif.ready;
+        rsp_valid    = strat.vif.rsp_valid;
+        rsp_accepted = strat.vif.rsp_accepted;
+        rsp_reason   = strat.vif.rsp_reason;
+        disarm       = strat.vif.disarm;
+        tick         = misc.tick;
+        beat         = orders.vif.tvalid && orders.vif.tready;
+        beat_last    = orders.vif.tlast;
+        beat_session = orders.vif.tdest;
+        cycle        = now_cycle() - 1;
+        #1;
+
+        // Forget everything in reset
+        if (!misc.rst_n) spec_reset_hold = RESET_RELEASE_EDGES;
+        if (spec_reset_hold != 0) begin
+          spec_reset_hold--;
+          spec_reset();
+          continue;
+        end
+
+        // Ingress packets
+        if (beat) begin
+          toe_session s;
+          s = sessions[beat_session];
+          if (!order_in_packet) begin
+            s.ingress_open  = 1;
+            s.ingress_first = cycle;
+          end
+          order_in_packet = !beat_last;
+          if (beat_last) s.ingress_last = cycle;
+        end
+
+        // Frames on the lane
+        begin
+          bit start;
+          int ending;
+          start  = ctrl[0] && data[7:0] == XG_START;
+          ending = 0;
+          if (lane_in_frame && cycle > lane_start) begin
+            for (int lane = 0; lane < 8; lane++) begin
+              if (ctrl[lane] && data[8*lane+:8] == XG_TERM) begin
+                ending = 1;
+                break;
+              end
+              if (ctrl[lane] && data[8*lane+:8] == XG_ERROR) begin
+                ending = 2;
+                break;
+              end
+            end
+          end
+          if (lane_spec != null && cycle == lane_spec.abort_cycle && ending != 2)
+            error($sformatf("cycle %0d: no abort word for the speculative frame (%s)", cycle,
+                            lane_spec.abort_reason == REFUSE_TOO_LATE ? "unbound field" : "CANCEL"));
+          if (start && !lane_in_frame) begin
+            lane_in_frame = 1;
+            lane_start    = cycle;
+            if (spec.phase == SPEC_COMMITTED && cycle >= spec.commit_cycle + 2) begin
+              spec_started(cycle);
+            end else if (spec.phase inside {SPEC_ARMED, SPEC_COMMITTED} && !spec.killed &&
+                         cycle >= spec.arm_cycle + 4 && (spec.reserved || cycle <= spec.lapse_cycle + 1)) begin
+              error($sformatf("cycle %0d: another frame starts while the ARM of cycle %0d holds the port", cycle,
+                              spec.arm_cycle));
+            end
+          end else begin
+            spec_lane_word(cycle, data, ctrl);
+          end
+          if (ending != 0) begin
+            if (lane_spec != null && lane_spec.start_cycle == lane_start) spec_ended(cycle, ending == 2, data, ctrl);
+            lane_in_frame  = 0;
+            last_frame_end = cycle;
+          end
+        end
+
+        // Session views for the arm checks
+        foreach (sessions[i]) begin
+          arm_views[i].push_back(make_view(sessions[i], cycle));
+          if (arm_views[i].size() > ARM_HISTORY + 4) void'(arm_views[i].pop_front());
+        end
+
+        // Responses
+        if (rsp_valid) begin
+          if (strat_decided.exists(cycle - STRAT_RSP_LATENCY)) begin
+            request = strat_decided[cycle - STRAT_RSP_LATENCY];
+            strat_decided.delete(cycle - STRAT_RSP_LATENCY);
+            check_response(request, rsp_accepted, rsp_reason, cycle);
+          end
+        end
+        if (arm_deferred != null && cycle > arm_deferred.cycle + STRAT_RSP_LATENCY) begin
+          error($sformatf("ARM of cycle %0d was never answered", arm_deferred.cycle));
+          arm_deferred = null;
+        end
+
+        // ARM check of the request taken in the cycle before
+        if (arm_check != null) begin
+          decide_arm(arm_check, cycle);
+          arm_check = null;
+        end
+
+        // Request of this cycle
+        request = null;
+        if (taken) foreach (strat.waiting[i]) if (strat.waiting[i].cycle == cycle) request = strat.waiting[i];
+        if (request != null && request.model_checked) begin
+          if (arm_deferred != null)
+            error($sformatf("cycle %0d: request behind the undecided ARM of cycle %0d", cycle, arm_deferred.cycle));
+          if (request.op == STRAT_ARM) arm_check = request;
+          else decide_request(request, cycle);
+        end
+
+        // Commit point, unbound fields, kills and the reservation limit
+        if (spec.phase == SPEC_ON_WIRE && spec.abort_cycle < 0 && cycle == spec.last_word_cycle)
+          spec_commit_point(cycle);
+        if (spec.phase == SPEC_ON_WIRE && spec.abort_cycle < 0 && !spec.killed) begin
+          for (int f = 0; f < NUM_FIELDS; f++) begin
+            if (spec.shape.used[f] && !spec.bound[f] && cycle == field_cycle(spec, f) - 2) begin
+              spec.abort_cycle  = cycle + 1;
+              spec.abort_reason = REFUSE_TOO_LATE;
+              expect_disarm(spec.session, cycle - 1, cycle + 4, "unbound field");
+              sessions[spec.session].expect_event(EVT_ARM_REFUSED, REFUSE_TOO_LATE, cycle);
+              break;
+            end
+          end
+        end
+        if (spec.phase == SPEC_TAIL && spec.end_cycle >= 0) spec = new();
+        if (spec.phase == SPEC_ON_WIRE && spec.abort_cycle == cycle) begin
+          spec_end_cycle = cycle;
+          spec = new();
+        end
+        if (spec.phase == SPEC_COMMITTED && spec.killed && cycle > spec.kill_to + 1) begin
+          hit("spec withdrawn by a kill");
+          expect_disarm(spec.session, spec.kill_from, cycle + 3, "kill of a committed frame");
+          sessions[spec.session].expect_event(EVT_ARM_REFUSED, REFUSE_NOT_ESTAB, cycle);
+          spec = new();
+        end
+        if (spec.phase == SPEC_COMMITTED && !spec.killed &&
+            cycle > spec.commit_cycle + spec.longest_words + ((spec.arm_cycle + 3 > spec.commit_cycle) ?
+                                                              spec.arm_cycle + 3 - spec.commit_cycle : 0) + 4) begin
+          error($sformatf("cycle %0d: the frame committed in cycle %0d has not started", cycle, spec.commit_cycle));
+          spec = new();
+        end
+        if (tick && spec.reserved && spec.phase inside {SPEC_ARMED, SPEC_COMMITTED} &&
+            cycle > spec.arm_cycle + STRAT_RSP_LATENCY) begin
+          spec.ticks_after_arm++;
+          if (spec.ticks_after_arm >= globals.resv_limit) begin
+            spec.reserved    = 0;
+            spec.lapse_cycle = cycle;
+            hit("spec reservation lapsed");
+          end
+        end
+
+        // Block-made disarms
+        if (disarm) begin
+          int found;
+          found = -1;
+          foreach (disarm_expects[i])
+            if (found < 0 && disarm_expects[i].from <= cycle && cycle <= disarm_expects[i].to) found = i;
+          if (found < 0) error($sformatf("cycle %0d: strat_disarm_o with no disarm due", cycle));
+          else disarm_expects.delete(found);
+        end
+        for (int i = 0; i < disarm_expects.size(); ) begin
+          if (disarm_expects[i].to < cycle) begin
+            error($sformatf("no strat_disarm_o in cycles %0d to %0d for the %s of session %0d",
+                            disarm_expects[i].from, disarm_expects[i].to, disarm_expects[i].cause,
+                            disarm_expects[i].session));
+            disarm_expects.delete(i);
+          end else begin
+            i++;
+          end
+        end
+
+        // Packet ends after its last beat
+        if (beat && beat_last) sessions[beat_session].ingress_open = 0;
+      end
+    endtask
+
+    function void check_response(yl_strat_request request, bit accepted, bit [3:0] reason, longint cycle);
+      strat_op_e op;
+      op = strat_op_e'(request.op);
+      if (accepted ? !request.allowed[0] : !request.allowed[reason])
+        error($sformatf("cycle %0d: %s of cycle %0d (session %0d template %0d field %0d) answered %s, expected %s",
+                        cycle, op.name(), request.cycle, request.session, request.template_id, request.field,
+                        accepted ? "accepted" : refuse_name(reason), allowed_text(request.allowed)));
+      if (request.op == STRAT_ARM && !accepted && reason != REFUSE_NONE) begin
+        sessions[request.session].expect_event(EVT_ARM_REFUSED, 8'(reason), cycle);
+        if (reason == REFUSE_WINDOW) sessions[request.session].window_refused = 1;
+        hit($sformatf("spec arm refused %s", refuse_name(reason)));
+      end
+      if (!accepted) hit($sformatf("spec %s refused %s", op.name(), refuse_name(reason)));
+      if (request == arm_deferred) begin
+        arm_deferred = null;
+        if (accepted && request.allowed[0]) arm_frame(request, request.cycle + 1);
+      end
+    endfunction
+
+    function void spec_reset();
+      spec      = new();
+      lane_spec = null;
+      spec_on_lane.delete();
+      disarm_expects.delete();
+      strat_decided.delete();
+      arm_check    = null;
+      arm_deferred = null;
+      lane_in_frame   = 0;
+      last_frame_end  = -1;
+      order_in_packet = 0;
+      foreach (sessions[i]) begin
+        sessions[i].ingress_open = 0;
+        arm_views[i].delete();
+      end
+    endfunction
+
+    // Scoreboard of a speculative frame, whole or aborted
+    function void check_spec_tx(yl_tx_item item, toe_spec_frame frame);
+      toe_session s;
+      bytes_t     expected;
+      bit         zero;
+      bit [31:0]  ack;
+      int         tcp_at;
+      int         fixup_at;
+      int         count;
+      string      tag;
+      yl_frame    f;
+
+      s      = sessions[frame.session];
+      tcp_at = 14 + 4 * s.vlan_en + 20;
+      tag    = $sformatf("session %0d speculative frame at cycle %0d", s.index, item.start_cycle);
+      ack    = frame.acks.size() ? frame.acks[$] : s.rcv_nxt;
+      if (item.frame.size() >= tcp_at + 12) begin
+        ack = get32(item.frame, tcp_at + 8);
+        if (!holds(frame.acks, ack))
+          error($sformatf("%s: ACK %08x, rcv_nxt around the arm check was %p", tag, ack, frame.acks));
+      end
+      expected = spec_frame_bytes(frame, ack, zero);
+      fixup_at = frame.header_bytes + frame.shape.length - 2;
+
+      // The model's own fixup must keep the payload sum of the template
+      begin
+        bytes_t model_payload;
+        bit     unused;
+        model_payload = spec_payload(frame, unused);
+        if (fold16(sum16(model_payload, 0, model_payload.size())) % 16'hFFFF !=
+            fold16(sum16(frame.placeholder, 0, frame.placeholder.size())) % 16'hFFFF)
+          error($sformatf("%s: the model's fixup changes the payload sum", tag));
+      end
+      if (item.aborted) begin
+        count = 8 * int'(item.end_cycle - item.start_cycle - 1);
+        if (item.frame.size() != count)
+          error($sformatf("%s: %0d bytes before the abort word, expected %0d", tag, item.frame.size(), count));
+        if (count > expected.size()) count = expected.size();
+        if (count > fixup_at) hit("spec abort after the fixup word");
+      end else begin
+        count = expected.size();
+        if (item.frame.size() != count)
+          error($sformatf("%s: %0d bytes, expected %0d", tag, item.frame.size(), count));
+      end
+      if (count > item.frame.size()) count = item.frame.size();
+      for (int i = 0; i < count; i++) begin
+        if (zero && (i == fixup_at || i == fixup_at + 1)) begin
+          if (item.frame[fixup_at] != item.frame[fixup_at+1] && i == fixup_at + 1 ||
+              !(item.frame[i] inside {8'h00, 8'hFF}))
+            error($sformatf("%s: fixup word %02x%02x, expected zero", tag, item.frame[fixup_at],
+                            item.frame[fixup_at+1]));
+        end else if (item.frame[i] != expected[i]) begin
+          error($sformatf("%s: byte %0d is %02x, expected %02x", tag, i, item.frame[i], expected[i]));
+          break;
+        end
+      end
+      if (item.aborted) begin
+        hit($sformatf("tx speculative frame aborted after %0d words", (count + 7) / 8));
+        return;
+      end
+
+      // Whole frame: the usual header checks, then the peer takes it
+      f = new();
+      if (!f.unpack(item.frame)) begin
+        error($sformatf("%s: not IPv4 TCP: %s", tag, f.parse_error));
+        return;
+      end
+      check_headers(s, f, tag);
+      hit("tx speculative frame");
+      if (zero) hit("tx speculative fixup of zero");
+      if (f.tcp_csum == 0) hit("tx speculative TCP checksum 0x0000");
+      if (frame.shape.length % 2) hit("tx speculative frame of odd length");
+      if (frame.segment != null) frame.segment.data = f.payload;
+      if (frame.killed || s.state == TCP_CLOSED) return;
+      if (!s.ack_valid || seq_before(s.last_ack, f.ack)) s.last_ack = f.ack;
+      s.ack_valid = 1;
+      if (f.seq == s.peer_rcv_nxt) begin
+        foreach (f.payload[i]) s.peer_received.push_back(f.payload[i]);
+        s.peer_rcv_nxt += f.payload.size();
+        schedule_ack(s);
+      end else begin
+        peer_send_ack(s);
+      end
+    endfunction
+
     // Quiet state: every order sent and acknowledged, every peer byte acknowledged
 
     function string pending_work(bit include_events = 1);
@@ -1094,6 +2103,8 @@ package tb_toe_env_pkg;
         return "orders still queued";
       if (rx.pending.num() != 0 || rx.lanes.size() != 0) return "receive lane busy";
       if (strat.pending.num() != 0 || strat.waiting.size() != 0) return "strategy requests open";
+      if (spec.phase != SPEC_IDLE || lane_spec != null) return "speculative frame armed or on the wire";
+      if (disarm_expects.size() != 0) return "strat_disarm_o pulse due";
       foreach (expected_payload[i])
         if (!expected_payload[i].optional)
           return $sformatf("m_rx segment of session %0d (%s) not delivered", expected_payload[i].session,
@@ -1207,7 +2218,7 @@ package tb_toe_env_pkg;
 
     task automatic snapshot_counters(output int unsigned values[NUM_COUNTERS]);
       read_counters(values);
-      tx_count_base = tx.count;
+      tx_count_base = tx.count - tx.aborted;
       rx_count_base = rx.frames;
       foreach (rx_drop_expect[i]) rx_drop_expect[i] = 0;
       foreach (order_drop_expect[i]) order_drop_expect[i] = 0;
@@ -1215,7 +2226,7 @@ package tb_toe_env_pkg;
     endtask
 
     task automatic close_counters(int unsigned baseline[NUM_COUNTERS]);
-      tx_count_since = tx.count - tx_count_base;
+      tx_count_since = tx.count - tx.aborted - tx_count_base;
       rx_count_since = rx.frames - rx_count_base;
       check_counters(baseline);
     endtask
@@ -1281,6 +2292,9 @@ package tb_toe_env_pkg;
           error($sformatf("session %0d: retransmissions without a RETRANSMIT event", i));
       end
       foreach (tx.errors[i]) error({"25GMII transmit: ", tx.errors[i]});
+      foreach (disarm_expects[i])
+        error($sformatf("no strat_disarm_o for the %s of session %0d", disarm_expects[i].cause,
+                        disarm_expects[i].session));
       foreach (strat.errors[i]) error({"strategy port: ", strat.errors[i]});
     endfunction
 
@@ -1289,6 +2303,10 @@ package tb_toe_env_pkg;
       tx_pcap.close();
       rx_pcap.close();
       $fclose(rx_notes);
+      $fclose(tx_abort_notes);
+      foreach (measure_count[name])
+        $display("measure %s min %0d max %0d count %0d", name, measure_min[name], measure_max[name],
+                 measure_count[name]);
       foreach (cover_hits[name]) $display("  cover %-40s %0d", name, cover_hits[name]);
       note($sformatf("%s: %0d frames sent, %0d received, %0d m_rx segments (%0d bytes), %0d pure ACKs",
                      test, tx.count, rx.frames, payload_groups, payload_bytes, pure_acks_total));

@@ -127,9 +127,18 @@ package tb_toe_model_pkg;
     bit         peer_fin_queued;
     bit         peer_fin_with_ack;
     bit         answer_probes = 1;
+    bit         peer_silent;
 
     // Expected events and payload
     toe_expected_event events[$];
+
+    // Speculative path
+    bit         ingress_open;
+    longint     ingress_first = -1;
+    longint     ingress_last = -1;
+    bit         window_refused;
+    int unsigned spec_frames;
+    int unsigned spec_aborted;
 
     function new(int unsigned index);
       this.index = index;
@@ -173,5 +182,109 @@ package tb_toe_model_pkg;
       return state inside {TCP_ESTABLISHED, TCP_FIN_WAIT_1, TCP_FIN_WAIT_2, TCP_CLOSING,
                            TCP_TIME_WAIT, TCP_CLOSE_WAIT, TCP_LAST_ACK};
     endfunction
+  endclass
+
+  // Order template as written over the register port
+  class toe_template;
+    int unsigned index;
+    int unsigned length;
+    bit [7:0]    payload[TEMPLATE_BYTES];
+    int unsigned offset[NUM_FIELDS];
+    int unsigned width[NUM_FIELDS];
+    bit          used[NUM_FIELDS];
+    bit          valid;
+
+    function new(int unsigned index);
+      this.index = index;
+    endfunction
+
+    // Layout rules for setting VALID
+    function bit layout_ok();
+      if (length < 3 || length > TEMPLATE_BYTES) return 0;
+      for (int f = 0; f < NUM_FIELDS; f++) begin
+        if (!used[f]) continue;
+        if (width[f] == 0 || width[f] > FIELD_MAX_BYTES) return 0;
+        if (offset[f] + width[f] > length - 2) return 0;
+        for (int g = 0; g < f; g++)
+          if (used[g] && offset[f] < offset[g] + width[g] && offset[g] < offset[f] + width[f]) return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit [31:0] field_word(int unsigned f);
+      return {16'd0, used[f], 3'd0, 4'(width[f]), 8'(offset[f])};
+    endfunction
+
+    function bytes_t bytes();
+      bytes_t data;
+      for (int i = 0; i < length; i++) data.push_back(payload[i]);
+      return data;
+    endfunction
+  endclass
+
+  typedef enum int {
+    SPEC_IDLE,
+    SPEC_ARMED,
+    SPEC_COMMITTED,
+    SPEC_ON_WIRE,
+    SPEC_TAIL
+  } spec_phase_e;
+
+  // The one speculative frame of the port
+  class toe_spec_frame;
+    spec_phase_e phase = SPEC_IDLE;
+    int unsigned session;
+    int unsigned template_id;
+    toe_template shape;
+    longint      arm_cycle;
+    bit [31:0]   seq;
+    bytes_t      placeholder;
+    bit          bound[NUM_FIELDS];
+    bit [63:0]   value[NUM_FIELDS];
+    longint      bind_cycle[NUM_FIELDS];
+    bit          reserved;
+    int unsigned ticks_after_arm;
+    longint      commit_cycle = -1;
+    longint      start_cycle = -1;
+    longint      last_word_cycle = -1;
+    longint      end_cycle = -1;
+    longint      abort_cycle = -1;
+    refuse_e     abort_reason;
+    bit          killed;
+    longint      kill_from = -1;
+    longint      kill_to = -1;
+    longint      lapse_cycle = -1;
+    int unsigned longest_words;
+    int unsigned header_bytes;
+    bit [31:0]   acks[$];
+    toe_segment  segment;
+  endclass
+
+  // Session state as an ARM check would read it in one cycle
+  typedef struct {
+    longint      cycle;
+    bit          spec_busy;
+    bit          spec_busy_unsure;
+    tcp_state_e  state;
+    bit          close_pending;
+    bit          ingress_open;
+    bit          ingress_ending;
+    bit          unsent;
+    bit          unsent_unsure;
+    bit          rtx_possible;
+    int          window;
+    int unsigned bank_free;
+    bit          records_full;
+    int unsigned eff_mss;
+    bit [31:0]   commit_tail;
+    bit [31:0]   rcv_nxt;
+  } arm_view_t;
+
+  // Pulse on strat_disarm_o expected inside a window
+  class toe_disarm_expect;
+    int unsigned session;
+    longint      from;
+    longint      to;
+    string       cause;
   endclass
 endpackage

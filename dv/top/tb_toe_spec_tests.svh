@@ -4,6 +4,1328 @@
 task automatic run_spec_test(string name, output bit found);
   found = 1;
   case (name)
+    "commit_to_start":            spec_commit_to_start();
+    "bind_to_wire":               spec_bind_to_wire();
+    "cancel_window":              spec_cancel_window();
+    "busy_port_commit":           spec_busy_port_commit();
+    "fixup_zero":                 spec_fixup_zero();
+    "arm_refusals":               spec_arm_refusals();
+    "arm_during_packet":          spec_arm_during_packet();
+    "not_armed_requests":         spec_not_armed_requests();
+    "unbound_field_abort":        spec_unbound_field_abort();
+    "zero_window_during_arm":     spec_zero_window_during_arm();
+    "rst_mid_speculation":        spec_rst_mid_speculation();
+    "kill_with_armed_frame":      spec_kill_with_armed_frame();
+    "close_with_armed_frame":     spec_close_with_armed_frame();
+    "cancel_behind_other_frame":  spec_cancel_behind_other_frame();
+    "reserve_under_load":         spec_reserve_under_load();
+    "template_write_while_armed": spec_template_write_while_armed();
+    "ack_beyond_spec_frame":      spec_ack_beyond_spec_frame();
+    "spec_random":                spec_random();
     default: found = 0;
   endcase
+endtask
+
+// Helpers
+
+task automatic spec_wait_idle(int unsigned limit = 4000);
+  longint start;
+  start = now_cycle();
+  while (env.spec.phase != SPEC_IDLE || env.lane_spec != null || env.strat.pending.num() != 0 ||
+         env.strat.waiting.size() != 0) begin
+    @(posedge env.misc.clk);
+    if (now_cycle() - start > limit) begin
+      env.error($sformatf("speculative frame still %s after %0d cycles", env.spec.phase.name(), limit));
+      env.finish(env.test_name);
+    end
+  end
+endtask
+
+task automatic spec_wait_start(int unsigned limit = 1000);
+  longint start;
+  start = now_cycle();
+  while (env.lane_spec == null) begin
+    @(posedge env.misc.clk);
+    #2;
+    if (env.spec.phase == SPEC_IDLE && env.lane_spec == null) return;
+    if (now_cycle() - start > limit) begin
+      env.error($sformatf("speculative frame not started after %0d cycles", limit));
+      return;
+    end
+  end
+endtask
+
+// Align to a clock edge and return the cycle that follows it
+task automatic spec_edge(output longint cycle);
+  @(posedge env.misc.clk);
+  #2;
+  cycle = now_cycle();
+endtask
+
+task automatic spec_arm(toe_session s, int unsigned template_id, output yl_strat_request request,
+                        input longint at = -1, input bit strict = 0);
+  request = env.strat_send(STRAT_ARM, s.index, template_id, 0, 0, at, strict);
+  env.strat_wait(request);
+endtask
+
+function bit [63:0] spec_value();
+  return {$urandom, $urandom};
+endfunction
+
+// Bind every used field from the cycle given, one a cycle
+function longint spec_bind_all(int unsigned session, toe_template shape, longint at);
+  for (int f = 0; f < NUM_FIELDS; f++) begin
+    if (!shape.used[f]) continue;
+    void'(env.strat_send(STRAT_BIND, session, 0, f, spec_value(), at));
+    at++;
+  end
+  return at;
+endfunction
+
+// Latest cycle a bind of each used field is taken, one request a cycle
+function void spec_bind_deadlines(toe_spec_frame frame, ref longint when[NUM_FIELDS]);
+  int unsigned order[$];
+  longint      next;
+  for (int f = 0; f < NUM_FIELDS; f++) if (frame.shape.used[f]) order.push_back(f);
+  order.rsort() with (frame.shape.offset[item]);
+  next = 64'h7FFF_FFFF_FFFF;
+  foreach (order[i]) begin
+    longint deadline;
+    deadline = env.field_cycle(frame, order[i]) - 2;
+    if (deadline >= next) deadline = next - 1;
+    when[order[i]] = deadline;
+    next = deadline;
+  end
+endfunction
+
+function toe_template spec_template(int unsigned index, int unsigned length, int unsigned fields);
+  return env.random_template(index, length, fields);
+endfunction
+
+// Template with one field of the given width ending right before the fixup word
+function toe_template spec_template_tail_field(int unsigned index, int unsigned length, int unsigned width);
+  toe_template shape;
+  shape = new(index);
+  shape.length = length;
+  foreach (shape.payload[i]) shape.payload[i] = 8'($urandom);
+  shape.used[0]   = 1;
+  shape.width[0]  = width;
+  shape.offset[0] = length - 2 - width;
+  return shape;
+endfunction
+
+task automatic spec_open(int unsigned count, ref int unsigned picked[$], input bit plain = 0);
+  void'(pick_sessions(count, picked));
+  foreach (picked[i]) begin
+    toe_session s;
+    s = env.sessions[picked[i]];
+    if (plain) begin
+      s.vlan_en  = 0;
+      s.mss      = 1460;
+      s.peer_mss = 1460;
+    end
+  end
+  open_all(picked);
+  env.wait_quiet();
+endtask
+
+task automatic spec_write_templates(int unsigned count, int unsigned min_length = 3);
+  for (int t = 0; t < count; t++)
+    env.write_template(spec_template(t, $urandom_range(TEMPLATE_BYTES, min_length), $urandom_range(NUM_FIELDS)));
+endtask
+
+// Orders and peer data on the sessions given, until stop is set
+task automatic spec_background(int unsigned picked[$], ref bit stop, input int unsigned order_percent = 50,
+                               input int unsigned max_length = 0);
+  while (!stop) begin
+    toe_session s;
+    s = env.sessions[picked[$urandom_range(picked.size() - 1)]];
+    if ($urandom_range(99) < order_percent) begin
+      int unsigned length;
+      length = (max_length != 0) ? max_length : $urandom_range(s.eff_mss, 1);
+
+      // Room must have held for a while, because the model frees it at the ACK's last FCS byte and the engine later
+      if (env.order_fits(s, length) && env.orders.pending.num() < 4) begin
+        env.wait_cycles(12);
+        if (env.order_fits(s, length)) env.queue_order(s.index, length);
+      end
+    end else if (s.peer_outbox.size() < 2) begin
+      peer_data(s, $urandom_range(s.mss, 1));
+    end
+    env.wait_cycles($urandom_range(60, 5));
+  end
+endtask
+
+// ROOM register against the model
+task automatic spec_check_room(toe_session s);
+  bit [31:0] value;
+  env.read_reg(s.session_reg(SESS_ROOM), value);
+  if (value[12:0] != s.bank_free() || value[21:16] != NUM_RECORDS - (s.segments.size() - env.first_live(s)))
+    env.error($sformatf("session %0d ROOM reads %0d bytes and %0d records, model %0d and %0d", s.index, value[12:0],
+                        value[21:16], s.bank_free(), NUM_RECORDS - (s.segments.size() - env.first_live(s))));
+endtask
+
+function void spec_summary();
+  string names[$];
+  foreach (env.cover_hits[name]) if (name.substr(0, 4) == "spec ") names.push_back(name);
+  env.note($sformatf("%0d speculative corner cases reached", names.size()));
+endfunction
+
+// Commit to /S/ with the port reserved, under random traffic on other sessions
+task automatic spec_commit_to_start();
+  int unsigned picked[$];
+  int unsigned others[$];
+  toe_session s;
+  bit stop;
+  int unsigned sent;
+
+  spec_open(5, picked);
+  s = env.sessions[picked[0]];
+  others = picked[1:$];
+  phase("templates");
+  spec_write_templates(8);
+
+  phase("commits over random traffic");
+  fork
+    spec_background(others, stop);
+  join_none
+  for (int round = 0; round < 240; round++) begin
+    yl_strat_request arm;
+    int unsigned     index;
+    longint          at;
+    longint          commit_at;
+    index = $urandom_range(7);
+
+    // Now and then the COMMIT follows the ARM at once and the binds come after it
+    if ($urandom_range(9) < 2) begin
+      spec_edge(at);
+      arm = env.strat_send(STRAT_ARM, s.index, index, 0, 0, at + 1);
+      void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at + 2 + $urandom_range(1)));
+      void'(spec_bind_all(s.index, env.templates[index], at + 4));
+      spec_wait_idle();
+      sent++;
+      continue;
+    end
+    spec_arm(s, index, arm);
+    if (!arm.accepted) begin
+      env.wait_cycles(50);
+      continue;
+    end
+    spec_edge(at);
+    at = spec_bind_all(s.index, env.templates[index], at + 1);
+    commit_at = arm.cycle + 3 + $urandom_range(($urandom_range(1)) ? 4 : 260);
+    if (commit_at < at) commit_at = at;
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, commit_at));
+    spec_wait_idle();
+    sent++;
+    if (round % 40 == 39) phase($sformatf("%0d of 240 rounds, %0d frames", round + 1, sent));
+  end
+  stop = 1;
+  env.wait_quiet();
+  if (!env.measure_count.exists("commit_to_start") || env.measure_count["commit_to_start"] < 60)
+    env.error("fewer than 60 commits measured on an idle reserved port");
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Binds at the last cycle they are taken, fields at odd offsets and in the fixup word
+task automatic spec_bind_to_wire();
+  int unsigned picked[$];
+  toe_session s;
+  toe_template shapes[$];
+
+  spec_open(2, picked);
+  s = env.sessions[picked[0]];
+
+  phase("templates");
+  shapes.push_back(spec_template_tail_field(0, 101, 3));
+  shapes.push_back(spec_template_tail_field(1, 64, 2));
+  shapes.push_back(spec_template_tail_field(2, 77, 5));
+  for (int t = 3; t < 8; t++) shapes.push_back(spec_template(t, $urandom_range(255, 20) | 1, NUM_FIELDS));
+  foreach (shapes[i]) env.write_template(shapes[i]);
+
+  for (int round = 0; round < 48; round++) begin
+    yl_strat_request arm;
+    int unsigned index;
+    longint at;
+    longint when[NUM_FIELDS];
+    index = round % shapes.size();
+    spec_arm(s, index, arm);
+    if (!arm.accepted) begin
+      env.error($sformatf("round %0d: ARM of template %0d refused", round, index));
+      env.wait_cycles(100);
+      continue;
+    end
+
+    // Some fields get an early value that the late bind replaces
+    spec_edge(at);
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      if (!env.templates[index].used[f] || $urandom_range(1)) continue;
+      void'(env.strat_send(STRAT_BIND, s.index, 0, f, spec_value(), at + 1));
+      at++;
+    end
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at + 1));
+    spec_wait_start();
+    if (env.lane_spec == null) continue;
+    spec_bind_deadlines(env.lane_spec, when);
+    begin
+      int unsigned order[$];
+      for (int f = 0; f < NUM_FIELDS; f++) if (env.templates[index].used[f]) order.push_back(f);
+      order.sort() with (when[item]);
+      foreach (order[i]) void'(env.strat_send(STRAT_BIND, s.index, 0, order[i], spec_value(), when[order[i]]));
+    end
+    spec_wait_idle();
+    if (round % 16 == 15) phase($sformatf("%0d of 48 frames", round + 1));
+  end
+  env.wait_quiet();
+  if (!env.measure_count.exists("bind_to_wire")) env.error("no bind measured two cycles ahead of its word");
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Length whose payload ends in the given lane of its last word
+function int unsigned spec_length_ending(toe_session s, int unsigned end_lane, int unsigned low, int unsigned high);
+  int unsigned header;
+  header = 54 + 4 * s.vlan_en;
+  for (int unsigned length = low; length <= high; length++)
+    if ((header + length) % 8 == end_lane) return length;
+  return low;
+endfunction
+
+// Cancel at every distance from the last payload word, before /S/ and at /S/
+task automatic spec_cancel_window();
+  int unsigned picked[$];
+  toe_session s;
+  int offsets[$];
+
+  spec_open(2, picked);
+  s = env.sessions[picked[0]];
+
+  phase("templates, FCS spilling into the next word and not");
+  env.write_template(spec_template(0, spec_length_ending(s, 6, 120, 200), 2));
+  env.write_template(spec_template(1, spec_length_ending(s, 0, 120, 200), 1));
+  env.write_template(spec_template(2, spec_length_ending(s, 3, 120, 200), 3));
+  env.write_template(spec_template(3, spec_length_ending(s, 1, 40, 90), 0));
+
+  // Offsets from the last payload word: positive is before it, -100 the cycle before /S/, -101 the /S/ cycle
+  offsets = {1, 0, 2, 1, 0, -1, 3, 1, 0, 5, 1, -100, -101, 0, 1, 9, -100, -101};
+  for (int round = 0; round < 40; round++) begin
+    yl_strat_request arm;
+    yl_strat_request cancel;
+    int unsigned index;
+    longint at;
+    longint cancel_at;
+    int offset;
+    index  = round % 4;
+    offset = (round < offsets.size()) ? offsets[round] : $urandom_range(12);
+    spec_arm(s, index, arm);
+    if (!arm.accepted) begin
+      env.error($sformatf("round %0d: ARM refused", round));
+      env.wait_cycles(100);
+      continue;
+    end
+    spec_edge(at);
+    at = spec_bind_all(s.index, env.templates[index], at + 1);
+    if (at < arm.cycle + 3) at = arm.cycle + 3;
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at));
+    if (offset == -100 || offset == -101) begin
+      cancel = env.strat_send(STRAT_CANCEL, s.index, 0, 0, 0, at + ((offset == -100) ? 1 : 2));
+    end else begin
+      spec_wait_start();
+      if (env.lane_spec == null) continue;
+      cancel_at = env.lane_spec.last_word_cycle - offset;
+      if (cancel_at <= now_cycle()) cancel_at = now_cycle() + 1;
+      cancel = env.strat_send(STRAT_CANCEL, s.index, 0, 0, 0, cancel_at);
+    end
+    env.strat_wait(cancel);
+    spec_wait_idle();
+    env.wait_cycles($urandom_range(40));
+  end
+  env.wait_quiet();
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Commit while the longest untagged frames leave back to back
+task automatic spec_busy_port_commit();
+  int unsigned picked[$];
+  int unsigned others[$];
+  toe_session s;
+  bit stop;
+  int unsigned deficit_at_limit;
+
+  env.globals.resv_limit = 1;
+  env.write_globals();
+  spec_open(6, picked, 1);
+  s = env.sessions[picked[0]];
+  others = picked[1:$];
+  env.orders.gap_percent = 0;
+  env.write_template(spec_template(0, 200, 2));
+  env.write_template(spec_template(1, 60, 1));
+
+  phase("longest frames back to back, commits at their ends");
+  fork
+    spec_background(others, stop, 100, 1460);
+  join_none
+  for (int round = 0; round < 30; round++) begin
+    yl_strat_request arm;
+    longint long_start;
+    longint at;
+
+    // Arm and bind, then let the reservation lapse so that other frames flow again
+    spec_arm(s, round % 2, arm);
+    if (!arm.accepted) begin
+      env.wait_cycles(200);
+      continue;
+    end
+    spec_edge(at);
+    void'(spec_bind_all(s.index, env.templates[round % 2], at + 1));
+    env.wait_cycles(2 * TICK_CYCLES + 10);
+
+    // Commit in the cycle a longest frame's /T/ is due, when the next frame is already granted
+    long_start = -1;
+    while (long_start < 0) begin
+      spec_edge(at);
+      if (env.lane_in_frame && env.lane_start == at - 1) begin
+        env.wait_cycles(4);
+        if (env.tx.in_frame && env.tx.bytes.size() >= 18 && get16(env.tx.bytes, 16) >= 1400)
+          long_start = at - 1;
+      end
+    end
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, long_start + 190 + (round % 3)));
+    if (env.tx.deficit == TX_DEFICIT_MAX) deficit_at_limit++;
+    spec_wait_idle(1000);
+    env.wait_cycles($urandom_range(300, 100));
+  end
+  stop = 1;
+  env.note($sformatf("%0d commits with the deficit idle count at %0d", deficit_at_limit, TX_DEFICIT_MAX));
+  env.wait_quiet();
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Fixup results of either zero, a TCP checksum of zero, odd offsets and odd lengths
+task automatic spec_fixup_zero();
+  int unsigned picked[$];
+  toe_session s;
+
+  spec_open(1, picked);
+  s = env.sessions[picked[0]];
+
+  for (int round = 0; round < 24; round++) begin
+    toe_template shape;
+    yl_strat_request arm;
+    longint at;
+    bit [15:0] fixup;
+    bit [15:0] placeholder;
+    bit [15:0] bound;
+    int unsigned length;
+    int unsigned offset;
+
+    // Two-byte field whose value makes the fixup come out as zero
+    length = (round % 2) ? $urandom_range(120, 10) | 1 : $urandom_range(120, 10) & ~1;
+    offset = $urandom_range(length - 4);
+    shape = new(round % 4);
+    shape.length = length;
+    foreach (shape.payload[i]) shape.payload[i] = 8'($urandom);
+    shape.used[0]   = 1;
+    shape.width[0]  = 2;
+    shape.offset[0] = offset;
+    fixup = (round % 4 < 2) ? 16'h0000 : 16'hFFFF;
+    if ((length - 2) % 2 == 0) {shape.payload[length-2], shape.payload[length-1]} = fixup;
+    else {shape.payload[length-1], shape.payload[length-2]} = fixup;
+    placeholder = (offset % 2 == 0) ? {shape.payload[offset], shape.payload[offset+1]} :
+                                      {shape.payload[offset+1], shape.payload[offset]};
+
+    // Bound sum equal to fixup plus placeholder leaves zero
+    bound = (round % 3 == 0) ? placeholder : csum_add(fixup, placeholder);
+    if (offset % 2) bound = {bound[7:0], bound[15:8]};
+
+    // Every fourth round instead drives the frame's TCP checksum to zero through the fixup
+    if (round % 4 == 3) begin
+      toe_spec_frame trial;
+      bytes_t frame_bytes;
+      bit zero;
+      yl_frame parsed;
+      trial = new();
+      trial.session = s.index;
+      trial.shape = shape;
+      trial.seq = s.commit_tail;
+      trial.header_bytes = 54 + 4 * s.vlan_en;
+      trial.placeholder = shape.bytes();
+      if ((length - 2) % 2 == 0) {trial.placeholder[length-2], trial.placeholder[length-1]} = 16'h0000;
+      else {trial.placeholder[length-1], trial.placeholder[length-2]} = 16'h0000;
+      frame_bytes = env.spec_frame_bytes(trial, s.rcv_nxt, zero);
+      parsed = new();
+      void'(parsed.unpack(frame_bytes));
+      fixup = parsed.tcp_csum;
+      if ((length - 2) % 2 == 0) {shape.payload[length-2], shape.payload[length-1]} = fixup;
+      else {shape.payload[length-1], shape.payload[length-2]} = fixup;
+      bound = (offset % 2 == 0) ? {shape.payload[offset], shape.payload[offset+1]} :
+                                  {shape.payload[offset+1], shape.payload[offset]};
+    end
+    env.write_template(shape);
+
+    spec_arm(s, shape.index, arm);
+    if (!arm.accepted) begin
+      env.error($sformatf("round %0d: ARM refused", round));
+      continue;
+    end
+    spec_edge(at);
+    void'(env.strat_send(STRAT_BIND, s.index, 0, 0, {48'd0, bound}, at + 1));
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at + 3));
+    spec_wait_idle();
+    env.wait_quiet();
+  end
+  if (!env.cover_hits.exists("tx speculative TCP checksum 0x0000"))
+    env.error("no speculative frame with a TCP checksum of 0x0000 was sent");
+  if (!env.cover_hits.exists("tx speculative fixup of zero")) env.error("no fixup of zero was sent");
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Refusal reasons in the order the arm checks apply them
+task automatic spec_arm_refusals();
+  int unsigned picked[$];
+  toe_session a;
+  toe_session b;
+  toe_session c;
+  toe_session closed;
+  yl_strat_request arm;
+  yl_strat_request other;
+  int unsigned seen[refuse_e];
+
+  void'(pick_sessions(4, picked));
+  a = env.sessions[picked[0]];
+  b = env.sessions[picked[1]];
+  c = env.sessions[picked[2]];
+  closed = env.sessions[picked[3]];
+  c.mss = 200;
+  c.peer_shift_option = 0;
+  picked = picked[0:2];
+  open_all(picked);
+  env.wait_quiet();
+  env.write_template(spec_template(0, 100, 2));
+  env.write_template(spec_template(1, 240, 2));
+  env.write_template(spec_template(2, 150, 1));
+
+  phase("REFUSE_SPEC_BUSY before every other reason");
+  spec_arm(a, 0, arm);
+  if (!arm.accepted) env.error("first ARM refused");
+  spec_arm(b, 0, other);
+  spec_arm(closed, 5, other);
+  spec_arm(a, 0, other);
+  void'(env.strat_send(STRAT_CANCEL, a.index));
+  spec_wait_idle();
+
+  phase("REFUSE_NOT_ESTAB");
+  spec_arm(closed, 0, arm);
+
+  phase("REFUSE_TEMPLATE: never written, and longer than the effective MSS");
+  spec_arm(a, 9, arm);
+  spec_arm(c, 1, arm);
+
+  phase("REFUSE_WINDOW, window smaller than the template");
+  c.peer_window = 120;
+  env.peer_send_ack(c);
+  env.wait_cycles(100);
+  spec_arm(c, 2, arm);
+  spec_arm(c, 0, arm);
+  void'(env.strat_send(STRAT_CANCEL, c.index));
+  spec_wait_idle();
+
+  phase("REFUSE_UNSENT before REFUSE_WINDOW");
+  c.peer_window = 0;
+  env.peer_send_ack(c);
+  env.wait_cycles(100);
+  env.queue_order(c.index, 50);
+  while (c.queued_bytes != 0) @(posedge env.misc.clk);
+  env.wait_cycles(20);
+  spec_arm(c, 2, arm);
+
+  phase("REFUSE_CLOSE_PEND before REFUSE_UNSENT");
+  env.close_session(c);
+  spec_arm(c, 0, arm);
+  c.peer_window = 16'hFFFF;
+  env.peer_send_ack(c);
+  env.wait_quiet();
+
+  phase("REFUSE_INGRESS_OPEN with a slow packet");
+  env.orders.gap_percent = 97;
+  env.queue_order(a.index, a.eff_mss);
+  while (!a.ingress_open) @(posedge env.misc.clk);
+  env.wait_cycles(20);
+  spec_arm(a, 0, arm, -1, 1);
+  env.orders.gap_percent = 30;
+  env.wait_quiet();
+  spec_arm_meets_packet(a, 0);
+  spec_arm_meets_packet(a, 1);
+
+  phase("REFUSE_ROOM with the record ring full");
+  spec_check_room(a);
+  a.ack_policy = ACK_HELD;
+  for (int i = 0; i < NUM_RECORDS; i++) begin
+    env.queue_order(a.index, $urandom_range(8, 1));
+    while (a.queued_bytes != 0) @(posedge env.misc.clk);
+  end
+  while (a.next_unsent != a.segments.size()) @(posedge env.misc.clk);
+  env.wait_cycles(200);
+  spec_check_room(a);
+  spec_arm(a, 0, arm);
+  a.ack_policy = ACK_AT_ONCE;
+  a.ack_due = now_cycle();
+  env.wait_quiet();
+
+  phase("REFUSE_RETRANSMIT during a go-back retransmission");
+  begin
+    int unsigned resent;
+    b.ack_policy = ACK_HELD;
+    repeat (3) begin
+      env.queue_order(b.index, b.eff_mss);
+      while (b.queued_bytes != 0) @(posedge env.misc.clk);
+    end
+    while (b.next_unsent != b.segments.size()) @(posedge env.misc.clk);
+    resent = b.rtx_frames;
+    while (b.rtx_frames == resent) @(posedge env.misc.clk);
+    spec_arm(b, 0, arm);
+    if (arm.accepted || arm.reason != REFUSE_RETRANSMIT)
+      env.error($sformatf("ARM during a go-back retransmission answered %0s, expected REFUSE_RETRANSMIT",
+                          arm.accepted ? "accepted" : refuse_name(arm.reason)));
+    if (arm.accepted) void'(env.strat_send(STRAT_CANCEL, b.index));
+    b.ack_policy = ACK_AT_ONCE;
+    b.ack_due = now_cycle();
+    env.wait_quiet();
+  end
+
+  phase("accepted again");
+  spec_arm(a, 0, arm);
+  if (!arm.accepted) env.error("final ARM refused");
+  void'(env.strat_send(STRAT_CANCEL, a.index));
+  env.wait_quiet();
+  foreach (env.cover_hits[name]) if (name.substr(0, 15) == "spec arm refused") env.note($sformatf("%s %0d", name, env.cover_hits[name]));
+  check_registers(picked[0:1]);
+  env.close_counters(counters);
+endtask
+
+// First beat of an order packet offset cycles after an ARM of the same session. At offset 0 the packet
+// wins the tie, later ones meet the armed frame and the packet is dropped.
+task automatic spec_arm_meets_packet(toe_session s, int offset);
+  yl_strat_request arm;
+  longint at;
+  int unsigned gaps;
+  gaps = env.orders.gap_percent;
+  env.orders.gap_percent = 0;
+  spec_edge(at);
+  arm = env.strat_send(STRAT_ARM, s.index, 0, 0, 0, at + 2, 1);
+  while (now_cycle() < at + 2 + offset) @(posedge env.misc.clk);
+  env.queue_order(s.index, $urandom_range(300, 9));
+  env.strat_wait(arm);
+  if (offset == 0 && arm.accepted) env.error("ARM accepted with a first beat in its request cycle");
+  if (offset >= 1 && !arm.accepted) env.error($sformatf("ARM refused with the first beat %0d cycles later", offset));
+  while (env.orders.busy || env.orders.pending.num() != 0) @(posedge env.misc.clk);
+  if (arm.accepted) void'(env.strat_send(STRAT_CANCEL, s.index));
+  env.orders.gap_percent = gaps;
+  env.wait_quiet();
+endtask
+
+// An ARM meeting the first beat of an order packet of its session
+task automatic spec_arm_during_packet();
+  int unsigned picked[$];
+  toe_session s;
+
+  spec_open(2, picked);
+  s = env.sessions[picked[0]];
+  env.write_template(spec_template(0, 80, 1));
+  for (int round = 0; round < 16; round++) spec_arm_meets_packet(s, round % 4);
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// BIND, COMMIT and CANCEL refused for every reason
+task automatic spec_not_armed_requests();
+  int unsigned picked[$];
+  toe_session s;
+  yl_strat_request arm;
+  yl_strat_request request;
+  longint at;
+  toe_template shape;
+
+  spec_open(1, picked);
+  s = env.sessions[picked[0]];
+  shape = spec_template_tail_field(0, 120, 4);
+  shape.used[1] = 0;
+  env.write_template(shape);
+
+  phase("nothing armed");
+  spec_edge(at);
+  void'(env.strat_send(STRAT_BIND, s.index, 0, 0, spec_value(), at + 1));
+  void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at + 2));
+  request = env.strat_send(STRAT_CANCEL, s.index, 0, 0, 0, at + 3);
+  env.strat_wait(request);
+
+  phase("unused field, second COMMIT, late BIND, late CANCEL");
+  spec_arm(s, 0, arm);
+  spec_edge(at);
+  void'(env.strat_send(STRAT_BIND, s.index, 0, 1, spec_value(), at + 1));
+  void'(env.strat_send(STRAT_BIND, s.index, 0, 3, spec_value(), at + 2));
+  void'(env.strat_send(STRAT_BIND, s.index, 0, 0, spec_value(), at + 3));
+  void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at + 4));
+  void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at + 5));
+  spec_wait_start();
+  if (env.lane_spec != null) begin
+    longint deadline;
+    deadline = env.field_cycle(env.lane_spec, 0) - 2;
+    void'(env.strat_send(STRAT_BIND, s.index, 0, 0, spec_value(), deadline + 1));
+    void'(env.strat_send(STRAT_BIND, s.index, 0, 0, spec_value(), deadline + 2));
+    void'(env.strat_send(STRAT_CANCEL, s.index, 0, 0, 0, env.lane_spec.last_word_cycle + 1));
+  end
+  spec_wait_idle();
+  spec_edge(at);
+  void'(env.strat_send(STRAT_CANCEL, s.index, 0, 0, 0, at + 1));
+  void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at + 2));
+  request = env.strat_send(STRAT_BIND, s.index, 0, 0, spec_value(), at + 3);
+  env.strat_wait(request);
+
+  phase("after a CANCEL of an armed frame");
+  spec_arm(s, 0, arm);
+  spec_edge(at);
+  void'(env.strat_send(STRAT_CANCEL, s.index, 0, 0, 0, at + 1));
+  void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at + 2));
+  request = env.strat_send(STRAT_CANCEL, s.index, 0, 0, 0, at + 3);
+  env.strat_wait(request);
+  env.wait_quiet();
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// A used field left unbound ends the frame before its word
+task automatic spec_unbound_field_abort();
+  int unsigned picked[$];
+  toe_session s;
+
+  spec_open(2, picked);
+  s = env.sessions[picked[0]];
+  env.write_template(spec_template(0, 200, 3));
+  env.write_template(spec_template_tail_field(1, 131, 4));
+  env.write_template(spec_template(2, 60, 2));
+
+  for (int round = 0; round < 24; round++) begin
+    yl_strat_request arm;
+    longint at;
+    int unsigned index;
+    int unsigned skipped;
+    int unsigned kind;
+    index = round % 3;
+    kind  = (round / 3) % 3;
+    spec_arm(s, index, arm);
+    if (!arm.accepted) begin
+      env.error($sformatf("round %0d: ARM refused", round));
+      continue;
+    end
+
+    // Kind 0 leaves one field unbound, kind 1 binds it one cycle too late, kind 2 binds it early and again too late
+    skipped = NUM_FIELDS;
+    for (int f = 0; f < NUM_FIELDS; f++) if (env.templates[index].used[f] && skipped == NUM_FIELDS) skipped = f;
+    if (skipped == NUM_FIELDS) begin
+      void'(env.strat_send(STRAT_CANCEL, s.index));
+      spec_wait_idle();
+      continue;
+    end
+    spec_edge(at);
+    at++;
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      if (!env.templates[index].used[f] || f == skipped && kind != 2) continue;
+      void'(env.strat_send(STRAT_BIND, s.index, 0, f, spec_value(), at));
+      at++;
+    end
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at));
+    spec_wait_start();
+    if (env.lane_spec != null && kind != 0)
+      void'(env.strat_send(STRAT_BIND, s.index, 0, skipped, spec_value(), env.field_cycle(env.lane_spec, skipped) - 1));
+    spec_wait_idle();
+    env.wait_quiet();
+  end
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+function longint spec_fcs_cycle(yl_rx_item item);
+  return item.start_cycle + item.fcs_lane / 8 - item.start_lane / 8;
+endfunction
+
+// The window opening around the arm's check cycle
+task automatic spec_zero_window_during_arm();
+  int unsigned picked[$];
+  toe_session s;
+  int outcome[2][int];
+  int first_open[2];
+
+  void'(pick_sessions(1, picked));
+  s = env.sessions[picked[0]];
+  s.peer_shift_option = 0;
+  open_all(picked);
+  env.wait_quiet();
+  env.write_template(spec_template(0, 200, 1));
+
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int offset = -3; offset <= 10; offset++) begin
+      yl_strat_request arm;
+      yl_rx_item item;
+      yl_frame f;
+      longint fcs;
+      int lane;
+
+      // Close the window
+      s.peer_window = 0;
+      env.peer_send_ack(s);
+      env.wait_cycles(80);
+
+      // Open it with a bare update and place the ARM around its last FCS byte
+      s.peer_window = 16'hFFFF;
+      f = env.peer_frame(s, TCP_ACK, s.peer_snd_nxt, s.peer_rcv_nxt);
+      f.payload.delete();
+      item = env.send_frame(f, s.index, RX_GOOD, -1, 0, $urandom_range(1));
+      while (item.start_cycle < 0) @(posedge env.misc.clk);
+      fcs  = spec_fcs_cycle(item);
+      lane = int'(item.start_lane % 8) / 4;
+      if (fcs + offset <= now_cycle()) begin
+        env.error($sformatf("offset %0d: last FCS byte in cycle %0d is too close", offset, fcs));
+        continue;
+      end
+      arm = env.strat_send(STRAT_ARM, s.index, 0, 0, 0, fcs + offset);
+      env.strat_wait(arm);
+      outcome[lane][offset] = arm.accepted ? 1 : 0;
+      if (!arm.accepted && arm.reason != REFUSE_WINDOW)
+        env.error($sformatf("offset %0d: ARM refused with %s", offset, refuse_name(arm.reason)));
+      if (arm.accepted) void'(env.strat_send(STRAT_CANCEL, s.index));
+      env.wait_cycles(20);
+    end
+  end
+
+  // Check cycle c + 3 or earlier never sees the update, c + 5 or later always does
+  for (int lane = 0; lane < 2; lane++)
+    foreach (outcome[lane][offset]) begin
+      if (offset + 1 <= 3 && outcome[lane][offset])
+        env.error($sformatf("start lane %0d: ARM with its check cycle %0d cycles after the last FCS byte saw the window",
+                            4 * lane, offset + 1));
+      if (offset + 1 >= 5 && !outcome[lane][offset])
+        env.error($sformatf("start lane %0d: ARM with its check cycle %0d cycles after the last FCS byte missed the window",
+                            4 * lane, offset + 1));
+    end
+
+  // One switch from refused to accepted, per start lane of the update
+  for (int lane = 0; lane < 2; lane++) begin
+    int last;
+    first_open[lane] = 1000;
+    last = -1;
+    foreach (outcome[lane][offset]) begin
+      if (outcome[lane][offset] && offset < first_open[lane]) first_open[lane] = offset;
+    end
+    foreach (outcome[lane][offset])
+      if (offset >= first_open[lane] && !outcome[lane][offset])
+        env.error($sformatf("start lane %0d: ARM at offset %0d refused after one at offset %0d was accepted",
+                            4 * lane, offset, first_open[lane]));
+    if (outcome[lane].size() == 0) continue;
+    if (first_open[lane] == 1000) begin
+      env.error($sformatf("start lane %0d: no ARM saw the window open", 4 * lane));
+    end else begin
+      env.note($sformatf("start lane %0d: first ARM to see the window had its check cycle %0d cycles after the last FCS byte",
+                         4 * lane, first_open[lane] + 1));
+      env.measure($sformatf("window_to_arm_check_lane%0d", 4 * lane), first_open[lane] + 1);
+      if (outcome[lane].exists(first_open[lane] - 1) && outcome[lane].exists(first_open[lane] + 1))
+        env.hit("spec window opening in the cycle before, of and after the check");
+    end
+  end
+  s.peer_window = 16'hFFFF;
+  env.wait_quiet();
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Peer RST while armed, on the wire, and around the commit point
+task automatic spec_peer_rst(toe_session s);
+  yl_frame f;
+  yl_rx_item item;
+  f = env.peer_frame(s, TCP_RST | TCP_ACK, s.peer_snd_nxt, s.peer_rcv_nxt);
+  item = env.send_frame(f, s.index);
+  s.peer_state = PEER_CLOSED;
+  s.ack_due = -1;
+endtask
+
+task automatic spec_reopen(toe_session s);
+  int unsigned one[$];
+  env.wait_quiet();
+  s.iss = $urandom;
+  one.push_back(s.index);
+  open_all(one);
+  env.wait_quiet();
+endtask
+
+task automatic spec_rst_mid_speculation();
+  int unsigned picked[$];
+  toe_session s;
+
+  spec_open(2, picked);
+  s = env.sessions[picked[0]];
+  env.write_template(spec_template(0, 256, 2));
+
+  phase("RST while armed, then a COMMIT");
+  for (int round = 0; round < 2; round++) begin
+    yl_strat_request arm;
+    yl_strat_request commit;
+    spec_arm(s, 0, arm);
+    spec_peer_rst(s);
+    while (s.state != TCP_CLOSED) @(posedge env.misc.clk);
+    env.wait_cycles(2);
+    while (env.disarm_expects.size() != 0) @(posedge env.misc.clk);
+    commit = env.strat_send(STRAT_COMMIT, s.index);
+    env.strat_wait(commit);
+    spec_reopen(s);
+  end
+
+  phase("RST landing on the wire, before and around the commit point");
+  for (int round = 0; round < 16; round++) begin
+    yl_strat_request arm;
+    longint at;
+    longint target;
+    spec_arm(s, 0, arm);
+    spec_edge(at);
+    at = spec_bind_all(s.index, env.templates[0], at + 1);
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at));
+    spec_wait_start();
+    if (env.lane_spec == null) continue;
+
+    // Early rounds land mid-frame, later ones near the last payload word
+    target = (round < 6) ? env.lane_spec.start_cycle + 12 : env.lane_spec.last_word_cycle - 12 + round;
+    while (now_cycle() + 10 < target) @(posedge env.misc.clk);
+    spec_peer_rst(s);
+    spec_wait_idle();
+    spec_reopen(s);
+  end
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// ABORT and the retry limit while a frame is armed, then a COMMIT
+task automatic spec_kill_with_armed_frame();
+  int unsigned picked[$];
+  toe_session s;
+  yl_strat_request arm;
+  yl_strat_request commit;
+
+  env.globals.rto_init    = 3;
+  env.globals.rto_max     = 6;
+  env.globals.retry_limit = 1;
+  env.write_globals();
+  spec_open(2, picked);
+  s = env.sessions[picked[0]];
+  env.write_template(spec_template(0, 90, 2));
+
+  phase("ABORT while armed, COMMIT after strat_disarm_o");
+  spec_arm(s, 0, arm);
+  env.abort_session(s);
+  while (env.disarm_expects.size() != 0) @(posedge env.misc.clk);
+  commit = env.strat_send(STRAT_COMMIT, s.index);
+  env.strat_wait(commit);
+  spec_reopen(s);
+
+  phase("retry limit while armed");
+  begin
+    int unsigned resent;
+    longint start;
+    s.ack_policy = ACK_HELD;
+    s.peer_silent = 1;
+    env.queue_order(s.index, 100);
+    while (s.queued_bytes != 0) @(posedge env.misc.clk);
+    while (s.next_unsent != s.segments.size()) @(posedge env.misc.clk);
+    resent = s.rtx_frames;
+    while (s.rtx_frames == resent) @(posedge env.misc.clk);
+    env.wait_cycles(60);
+    spec_arm(s, 0, arm);
+    if (!arm.accepted) env.error("ARM before the retry limit refused");
+
+    // The second expiry resets the session: RST, RESET, disarm
+    s.expect_rst = 1;
+    s.expect_event(EVT_RESET, 0, now_cycle());
+    env.spec_kill(s, now_cycle(), now_cycle() + (env.globals.rto_max + 2) * TICK_CYCLES);
+    start = now_cycle();
+    while (s.expect_rst && now_cycle() - start < 20 * TICK_CYCLES) @(posedge env.misc.clk);
+    if (s.expect_rst) env.error("no RST at the retry limit");
+    s.state = TCP_CLOSED;
+    s.ack_policy = ACK_AT_ONCE;
+    s.peer_silent = 0;
+    commit = env.strat_send(STRAT_COMMIT, s.index);
+    env.strat_wait(commit);
+  end
+  env.wait_quiet();
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// CLOSE with a frame armed and its reservation lapsed, then with a frame on the wire
+task automatic spec_close_with_armed_frame();
+  int unsigned picked[$];
+  int unsigned others[$];
+  toe_session s;
+  yl_strat_request arm;
+  yl_strat_request commit;
+  longint at;
+
+  env.globals.resv_limit = 1;
+  env.write_globals();
+  spec_open(3, picked);
+  s = env.sessions[picked[0]];
+  others = picked[1:$];
+  env.write_template(spec_template(0, 150, 2));
+
+  phase("reservation lapses, other frames go out, then CLOSE");
+  spec_arm(s, 0, arm);
+  env.wait_cycles(3 * TICK_CYCLES);
+  foreach (others[i]) env.queue_order(others[i], $urandom_range(400, 1));
+  env.wait_cycles(100);
+  env.close_session(s);
+  while (env.disarm_expects.size() != 0) @(posedge env.misc.clk);
+  commit = env.strat_send(STRAT_COMMIT, s.index);
+  env.strat_wait(commit);
+  env.wait_quiet();
+  spec_reopen(s);
+
+  phase("CLOSE while the frame is on the wire, FIN after it");
+  spec_arm(s, 0, arm);
+  spec_edge(at);
+  at = spec_bind_all(s.index, env.templates[0], at + 1);
+  void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at));
+  spec_wait_start();
+  env.close_session(s);
+  env.wait_quiet();
+  if (s.state != TCP_CLOSED && s.state != TCP_TIME_WAIT)
+    env.error($sformatf("session in %s after CLOSE", s.state.name()));
+  check_registers(others);
+  env.close_counters(counters);
+endtask
+
+// CANCEL of a committed frame waiting behind another session's frame
+task automatic spec_cancel_behind_other_frame();
+  int unsigned picked[$];
+  int unsigned others[$];
+  toe_session s;
+  bit stop;
+
+  spec_open(4, picked, 1);
+  s = env.sessions[picked[0]];
+  others = picked[1:$];
+  env.orders.gap_percent = 0;
+  env.write_template(spec_template(0, 120, 1));
+  fork
+    spec_background(others, stop, 100, 1460);
+  join_none
+
+  for (int round = 0; round < 20; round++) begin
+    yl_strat_request arm;
+    yl_strat_request cancel;
+    longint at;
+    longint other_start;
+    other_start = -1;
+    while (other_start < 0) begin
+      spec_edge(at);
+      if (env.lane_in_frame && env.lane_start == at - 1) other_start = at - 1;
+    end
+    spec_arm(s, 0, arm);
+    if (!arm.accepted) continue;
+    spec_edge(at);
+    at = spec_bind_all(s.index, env.templates[0], at + 1);
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at));
+    cancel = env.strat_send(STRAT_CANCEL, s.index, 0, 0, 0, at + 1 + $urandom_range(60));
+    env.strat_wait(cancel);
+    if (!cancel.accepted) env.error("CANCEL of a committed frame waiting for the port refused");
+    spec_wait_idle();
+    env.wait_cycles($urandom_range(200));
+  end
+  stop = 1;
+  env.wait_quiet();
+  if (s.spec_frames != 0 || s.spec_aborted != 0)
+    env.error($sformatf("%0d withdrawn frames reached the wire", s.spec_frames + s.spec_aborted));
+  env.close_counters(counters);
+endtask
+
+// ARM in mid-frame under back-to-back traffic, then COMMIT
+task automatic spec_reserve_under_load();
+  int unsigned picked[$];
+  int unsigned others[$];
+  toe_session s;
+  bit stop;
+
+  spec_open(6, picked, 1);
+  s = env.sessions[picked[0]];
+  others = picked[1:$];
+  env.orders.gap_percent = 0;
+  env.write_template(spec_template(0, 180, 2));
+  env.write_template(spec_template(1, 40, 1));
+  fork
+    spec_background(others, stop, 100);
+  join_none
+
+  for (int round = 0; round < 40; round++) begin
+    yl_strat_request arm;
+    longint at;
+    env.wait_cycles($urandom_range(400, 1));
+    spec_arm(s, round % 2, arm);
+    if (!arm.accepted) continue;
+    spec_edge(at);
+    at = spec_bind_all(s.index, env.templates[round % 2], at + 1);
+    if (at < arm.cycle + 3 + (round % 5) * 60) at = arm.cycle + 3 + (round % 5) * 60;
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at));
+    spec_wait_idle();
+    if (round % 10 == 9) phase($sformatf("%0d of 40 arms", round + 1));
+  end
+  stop = 1;
+  env.wait_quiet();
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Template writes refused while armed or on the wire, and the layout rules
+task automatic spec_template_write_while_armed();
+  int unsigned picked[$];
+  toe_session s;
+  toe_template shape;
+  yl_strat_request arm;
+  longint at;
+
+  spec_open(1, picked);
+  s = env.sessions[picked[0]];
+
+  phase("layout rules on VALID");
+  shape = spec_template(4, 2, 0);
+  env.write_template(shape);
+  shape = spec_template_tail_field(5, 50, 4);
+  shape.width[0] = 0;
+  env.write_template(shape);
+  shape = spec_template_tail_field(6, 50, 4);
+  shape.width[0] = 9;
+  shape.offset[0] = 10;
+  env.write_template(shape);
+  shape = spec_template_tail_field(7, 50, 4);
+  shape.offset[0] = 45;
+  env.write_template(shape);
+  shape = spec_template_tail_field(8, 50, 4);
+  shape.used[1] = 1;
+  shape.width[1] = 3;
+  shape.offset[1] = shape.offset[0] + 3;
+  env.write_template(shape);
+  shape = spec_template_tail_field(9, 3, 1);
+  env.write_template(shape);
+  for (int t = 4; t <= 9; t++) begin
+    spec_arm(s, t, arm);
+    if (arm.accepted) void'(env.strat_send(STRAT_CANCEL, s.index));
+    spec_wait_idle();
+  end
+
+  phase("writes while armed");
+  env.write_template(spec_template(0, 100, 2));
+  env.write_template(spec_template(1, 100, 2));
+  spec_arm(s, 0, arm);
+  env.write_template(spec_template(0, 60, 1));
+  env.write_template(spec_template(1, 70, 1));
+  void'(env.strat_send(STRAT_CANCEL, s.index));
+  spec_wait_idle();
+
+  phase("writes while committed and on the wire, then the frame as first written");
+  env.write_template(spec_template(0, 250, 2));
+  spec_arm(s, 0, arm);
+  spec_edge(at);
+  at = spec_bind_all(s.index, env.templates[0], at + 1);
+  void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at + 600));
+  env.write_template(spec_template(0, 30, 1));
+  spec_wait_start();
+  env.write_reg(env.template_desc(0, TPL_LEN), 20, RESP_SLVERR);
+  spec_wait_idle();
+  env.write_template(spec_template(0, 44, 1));
+  spec_arm(s, 0, arm);
+  spec_edge(at);
+  at = spec_bind_all(s.index, env.templates[0], at + 1);
+  void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at));
+  spec_wait_idle();
+  env.wait_quiet();
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Random orders, peer data and speculative frames with random binds, commits and cancels
+task automatic spec_random();
+  int unsigned picked[$];
+  int unsigned others[$];
+  bit stop;
+
+  spec_open($urandom_range(6, 3), picked);
+  others = picked[1:$];
+  env.payload.ready_percent = 70;
+  env.event_sink.ready_percent = 60;
+  env.axil.ready_percent = 70;
+  spec_write_templates(NUM_TEMPLATES - 2);
+  fork
+    spec_background(others, stop);
+  join_none
+
+  for (int round = 0; round < 200; round++) begin
+    toe_session s;
+    yl_strat_request arm;
+    int unsigned index;
+    longint at;
+    longint when[NUM_FIELDS];
+    int unsigned commit_kind;
+    int unsigned cancel_kind;
+    int unsigned bind_kind[NUM_FIELDS];
+    longint schedule[$];
+    yl_strat_request plan[$];
+
+    s = env.sessions[picked[0]];
+    if ($urandom_range(9) == 0) peer_data(s, $urandom_range(s.mss, 1));
+    if ($urandom_range(7) == 0) begin
+      yl_strat_request stray;
+      stray = env.strat_send($urandom_range(3, 1), s.index, 0, $urandom_range(3), spec_value());
+      env.strat_wait(stray);
+    end
+    index = $urandom_range(NUM_TEMPLATES - 1);
+    spec_arm(s, index, arm);
+    if (!arm.accepted) begin
+      env.wait_cycles($urandom_range(200, 20));
+      continue;
+    end
+
+    // Bind kinds: below 4 early and again at the deadline, 4 to 9 early only, 10 to 14 at the deadline,
+    // 15 one cycle late and 16 or more never. Commit kind 0 never commits, and the cancel kind picks the cycle.
+    commit_kind = $urandom_range(9);
+    cancel_kind = $urandom_range(11);
+    spec_edge(at);
+    at++;
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      bind_kind[f] = $urandom_range(19);
+      if (!env.templates[index].used[f] || bind_kind[f] >= 10) continue;
+      void'(env.strat_send(STRAT_BIND, s.index, 0, f, spec_value(), at));
+      at++;
+    end
+    if (commit_kind == 0) begin
+      if (cancel_kind < 6) void'(env.strat_send(STRAT_CANCEL, s.index, 0, 0, 0, at + $urandom_range(300)));
+      else begin
+        env.wait_cycles($urandom_range(300, 50));
+        void'(env.strat_send(STRAT_CANCEL, s.index));
+      end
+      spec_wait_idle();
+      continue;
+    end
+    at = (commit_kind == 1) ? at : at + $urandom_range(($urandom_range(1)) ? 5 : 400);
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at));
+    if (cancel_kind == 0) void'(env.strat_send(STRAT_CANCEL, s.index, 0, 0, 0, at + 1));
+    if (cancel_kind == 1) void'(env.strat_send(STRAT_CANCEL, s.index, 0, 0, 0, at + 2));
+    spec_wait_start();
+    if (env.lane_spec == null) begin
+      spec_wait_idle();
+      continue;
+    end
+
+    // Late binds and the cancel, in cycle order
+    spec_bind_deadlines(env.lane_spec, when);
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      yl_strat_request request;
+      if (!env.templates[index].used[f]) continue;
+      if (bind_kind[f] < 10 && bind_kind[f] >= 4) continue;
+      if (bind_kind[f] >= 16) continue;
+      request = new();
+      request.op = STRAT_BIND;
+      request.field = f;
+      request.at = when[f] + ((bind_kind[f] == 15) ? 1 : 0);
+      plan.push_back(request);
+    end
+    if (cancel_kind >= 2 && cancel_kind <= 6) begin
+      yl_strat_request request;
+      request = new();
+      request.op = STRAT_CANCEL;
+      case (cancel_kind)
+        2: request.at = env.lane_spec.last_word_cycle - 1;
+        3: request.at = env.lane_spec.last_word_cycle;
+        4: request.at = env.lane_spec.last_word_cycle + 1;
+        default: request.at = env.lane_spec.start_cycle + 3 + $urandom_range(env.lane_spec.last_word_cycle -
+                                                                             env.lane_spec.start_cycle);
+      endcase
+      plan.push_back(request);
+    end
+    plan.sort() with (item.at);
+    at = now_cycle() + 1;
+    foreach (plan[i]) begin
+      longint when_at;
+      when_at = (plan[i].at < at) ? at : plan[i].at;
+      void'(env.strat_send(plan[i].op, s.index, 0, plan[i].field, spec_value(), when_at));
+      at = when_at + 1;
+    end
+    spec_wait_idle();
+    if (round % 50 == 49) phase($sformatf("%0d of 200 rounds", round + 1));
+  end
+  stop = 1;
+  env.wait_quiet();
+  spec_summary();
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// An ACK covering a frame still before its commit point is refused, and a resend carries the bytes sent
+task automatic spec_ack_beyond_spec_frame();
+  int unsigned picked[$];
+  toe_session s;
+
+  env.globals.rto_init = 5;
+  env.globals.rto_max  = 20;
+  env.write_globals();
+  spec_open(2, picked);
+  s = env.sessions[picked[0]];
+  env.write_template(spec_template(0, 256, 3));
+  env.write_template(spec_template(1, 180, 2));
+
+  phase("peer ACKs the frame while it is on the wire");
+  for (int round = 0; round < 8; round++) begin
+    yl_strat_request arm;
+    longint at;
+    yl_frame f;
+    spec_arm(s, round % 2, arm);
+    if (!arm.accepted) begin
+      env.error($sformatf("round %0d: ARM refused", round));
+      continue;
+    end
+    spec_edge(at);
+    at = spec_bind_all(s.index, env.templates[round % 2], at + 1);
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at));
+    spec_wait_start();
+    if (env.lane_spec == null) continue;
+
+    // The ACK's last FCS byte lands at least 8 cycles before the last payload word
+    f = env.peer_frame(s, TCP_ACK, s.peer_snd_nxt, s.snd_nxt + env.templates[round % 2].length);
+    void'(env.send_frame(f, s.index));
+    env.hit("spec ACK beyond snd_nxt sent during the frame");
+    spec_wait_idle();
+    env.wait_quiet();
+  end
+
+  phase("the peer stays silent, the speculative segment is resent after the RTO");
+  begin
+    yl_strat_request arm;
+    longint at;
+    int unsigned resent;
+    s.ack_policy  = ACK_HELD;
+    s.peer_silent = 1;
+    spec_arm(s, 1, arm);
+    spec_edge(at);
+    at = spec_bind_all(s.index, env.templates[1], at + 1);
+    void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at));
+    spec_wait_idle();
+    resent = s.rtx_frames;
+    at = now_cycle();
+    while (s.rtx_frames == resent && now_cycle() - at < 20 * TICK_CYCLES) @(posedge env.misc.clk);
+    if (s.rtx_frames == resent) env.error("the speculative segment was never resent");
+    s.peer_silent = 0;
+    s.ack_policy  = ACK_AT_ONCE;
+    s.ack_due     = now_cycle();
+  end
+  env.wait_quiet();
+  check_registers(picked);
+  env.close_counters(counters);
 endtask
