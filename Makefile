@@ -6,7 +6,7 @@ TOP := yl_toe
 FILELIST := rtl/yl_toe.f
 BUILD := build
 
-.PHONY: all lint test elab coverage formal mutants model synth pnr clean
+.PHONY: all lint test elab coverage formal mutants mutant-proofs model synth pnr clean unit_place
 
 all: lint elab test
 
@@ -23,6 +23,32 @@ test:
 elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# Run every test with line, branch and user coverage, then check the figures
+coverage:
+	status=0; \
+	python3 dv/run_tests.py --coverage --jobs $(NPROC) --build-dir $(BUILD)/coverage || status=1; \
+	python3 scripts/coverage_report.py $(BUILD)/coverage || status=1; \
+	exit $$status
+
+# Run every proof under dv/formal
+formal:
+	mkdir -p $(BUILD)/formal
+	@failed=0; for proof in dv/formal/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  log=$(BUILD)/formal/$$name.log; \
+	  start=$$(date +%s); \
+	  echo "formal $$name"; \
+	  if TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$name $$proof > $$log 2>&1; then \
+	    grep -h "summary: \|DONE" $$log | sed 's/^SBY *[0-9:]* *\[[^]]*\] */  /'; \
+	    echo "formal $$name: passed in $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    tail -n 20 $$log; \
+	    echo "formal $$name: FAILED after $$(( $$(date +%s) - start )) s"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	test $$failed -eq 0
 
 # Run the Murphi models
 model:
@@ -42,6 +68,10 @@ clean:
 mutants:
 	python3 scripts/run_mutants.py
 
+# Prove the listed surviving mutants equivalent with eqy
+mutant-proofs:
+	python3 dv/mutants/prove_equivalent.py --build-dir $(BUILD)/eqy
+
 # Synthesize for ASAP7 and time the netlist at both corners
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn NUM_CORES=$(NPROC)
@@ -52,3 +82,16 @@ synth:
 	mkdir -p $(BUILD)/syn
 	TMPDIR=/tmp $(SYN_FLOW) synth
 	set -o pipefail; echo "sta -no_splash -exit syn/timing.tcl" | $(SYN_FLOW) --silent bash | tee $(BUILD)/syn/timing.log
+
+# Place one unit alone through global placement and time it
+UNIT ?= yl_rx_parse
+UNIT_WORK ?= /tmp/yl_unit/$(UNIT)
+UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/unit/$(UNIT).mk WORK_HOME=$(UNIT_WORK) NUM_CORES=3
+
+unit_place:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow folder"; exit 1; }
+	mkdir -p $(UNIT_WORK)
+	TMPDIR=/tmp $(UNIT_FLOW) $(UNIT_WORK)/results/asap7/$(UNIT)/base/3_3_place_gp.odb
+	set -o pipefail; TMPDIR=/tmp $(UNIT_FLOW) RUN_SCRIPT=$(CURDIR)/syn/unit/place_timing.tcl \
+	  RUN_LOG_NAME_STEM=place_timing run | tee $(UNIT_WORK)/place_timing.log

@@ -386,9 +386,10 @@ write ends with OKAY. A refused command has no effect and ends with SLVERR.
      - Accepted when
    * - OPEN
      - The session is CLOSED with no OPEN pending, no speculative frame armed
-       or on the wire, no frame granted, no order packet open in the ingress,
-       and no CLOSED or RESET event of the session waiting in the event queue
-       (including the output register)
+       or on the wire, no frame granted, no RST of the session waiting to be
+       sent, no order packet open in the ingress, and no CLOSED or RESET
+       event of the session waiting in the event queue (including the output
+       register)
    * - CLOSE
      - The session is ESTABLISHED or CLOSE_WAIT
    * - ABORT

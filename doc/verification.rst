@@ -404,6 +404,117 @@ makes the check fail.
 You install the tools with ``pip install scapy`` and
 ``DEBIAN_FRONTEND=noninteractive apt-get install -y tshark``.
 
+Code coverage
+-------------
+
+You measure code coverage with ``make coverage``. It builds every testbench
+again with ``--coverage-line --coverage-user``, runs every test of every
+``tests.list`` on its fixed seed in ``build/coverage``, and then runs
+``scripts/coverage_report.py``. The script merges the data file of each test
+with ``verilator_coverage``, keeps the points in ``rtl/``, prints a line and
+branch figure per RTL file and in total, and checks the cover points of the
+test plan.
+
+The figures count Verilator's own coverage points, as Verilator 5.052 places
+them:
+
+* A line point sits on every block of statements: the body of a process, the
+  body under ``if``, ``else if`` and ``else``, and every ``case`` item,
+  ``default`` included. Each point names the source lines of its block. A
+  source line is covered when every line point that names it has been
+  reached at least once.
+* A branch point sits on each arm of every ``if`` and every ``?:``. An ``if``
+  without ``else`` still has an ``else`` point. Note that ``case`` items are
+  line points, not branch points.
+
+A continuous assignment without ``?:`` carries no point, so a module that
+only connects instances (``yl_rtx``, ``yl_host``) has none and is listed as
+such. A point is counted once per source position, and its counts are
+summed over every instance and every test, unit and top level alike. A line
+that any testbench reaches is therefore covered. Toggle coverage is not
+measured.
+
+Both figures must reach 90% over all RTL files together. Every name in the
+cover point table above must be hit at least once, and a name with a
+placeholder (``event <code>``) counts as hit when any value was hit. The
+names are read from the ``cover`` lines that the tests print and from the
+``YL_COVER`` properties and covergroup bins in the data, so a point can be
+moved into the RTL without changing this table. A test that stops on an
+error writes no data file, and its printed cover counts are not used either.
+The report exits non-zero when a figure is below its target, a cover point
+is never hit, a test left no data file, or an exclusion is malformed or
+stale.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Output in ``build/coverage``
+     - Contents
+   * - ``merged.dat``
+     - all tests merged by ``verilator_coverage --write``
+   * - ``missed.txt``
+     - every RTL point never reached, as file, line and point name
+   * - ``annotated/``
+     - sources annotated by ``verilator_coverage --annotate-points``
+
+You can report on some testbenches alone, for example after
+``python3 dv/run_tests.py unit/mac --coverage --build-dir build/coverage``,
+with ``python3 scripts/coverage_report.py build/coverage unit/mac``. The
+cover points are then missed, because only the top-level tests print them.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, one a line, as
+``file | source text | point | reason``. The source text must appear on
+exactly one line of the file, so an entry follows its line when the file is
+edited. The point is ``line``, ``branch`` or a Verilator point name (``if``,
+``else``, ``elsif``, ``case``, ``cond_then``, ``cond_else``, ``block``).
+
+Only code that cannot be reached by design may be excluded, such as code
+that exists only for an assertion, or the ``default`` item of a ``case`` that
+already covers every value. The reason must say why the code cannot be
+reached. Code is never excluded to reach the target. An entry that matches
+no point fails the report, and so does an excluded point that a test
+reached.
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``.sby`` file in ``dv/formal`` with SymbiYosys in
+``build/formal`` and prints the result and run time of each proof. The
+target fails when a proof fails, stays undecided or runs past its time limit
+of one hour. A proof can use the ``smtbmc`` engine with yices, bitwuzla or
+boolector, or ``abc pdr``. A bounded proof holds only up to the depth given
+in the table.
+
+Yosys does not read SVA implications or sequences. A proof therefore wraps
+the unit in a formal module that models its neighbours with ``assume``
+statements and states each property as an immediate assertion over shadow
+state. Each property must also be written as concurrent SVA in the unit or
+its testbench, so that it is checked in Verilator too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 20 20
+
+   * - Proof
+     - Property
+     - Engine
+     - Depth
+   * - ``tx_sched``
+     - ``yl_tx_sched`` at two sessions: one descriptor per session in
+       flight, and bounded blocking of every class, as described in
+       :doc:`tx`
+     - BMC, smtbmc yices
+     - 45 cycles
+
+The wrapper of ``tx_sched`` is kept with the transmit testbench, in
+``dv/unit/tx/formal``. No proof covers the sequence space yet (a session's
+sequence space advances only on commit, and an ACK beyond ``snd_nxt`` is
+never accepted).
+
 Planned tests
 -------------
 

@@ -83,6 +83,8 @@ make lint elab test mutants
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, multiply driven or undriven net |
 | `make test` | builds every testbench under `dv/` and runs its tests on fixed seeds |
 | `make mutants` | applies each enabled row of `dv/mutants/mutants.csv` to a copy and runs its testbench |
+| `make coverage` | runs every test with Verilator line and branch coverage and checks 90% of the RTL's lines and branches and every cover point of the test plan (not in CI) |
+| `make formal` | runs the SymbiYosys proofs in `dv/formal` (not in CI) |
 | `make model` | runs the Murphi models in `model/` (needs rumur, not in CI) |
 | `make synth` | ASAP7 synthesis and timing at both corners (needs the OpenROAD flow, not in CI) |
 
