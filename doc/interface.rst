@@ -415,9 +415,10 @@ beat only. It is high when the segment was accepted in order with every check
 good, and low when the segment must be discarded (bad FCS, bad checksum,
 out of order, partly old, or not acceptable in the session's state). A segment
 delivered with ``tuser`` high has been acknowledged or will be by the next ACK
-sent. The FIFO holds 2048 bytes of payload, and a segment that does not fit
-when its header arrives is left out whole, is never acknowledged and is sent
-again by the peer.
+sent. The FIFO holds 2048 bytes of payload in at most 32 segments, not
+counting the beat held on ``m_rx_t*``. A segment that does not fit when its
+header arrives is left out whole, is never acknowledged and is sent again by
+the peer.
 
 Event queue
 -----------

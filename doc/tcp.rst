@@ -572,7 +572,9 @@ event, do not count towards the retry limit and continue until the window
 opens or you abort the session. The probe timer stops when the condition
 ends. An expiry is checked again when the event pipeline applies it, and no
 probe is sent unless nothing is outstanding, no FIN is sent, and the usable
-window is zero or cannot take the next unsent segment.
+window is zero or cannot take the next unsent segment. A probe request that has
+passed this check is sent even if a window update arrives before its frame
+starts, because the peer answers a probe with its current window anyway.
 
 The TIME_WAIT timer is set to the ``TIME_WAIT`` register value on entry to
 TIME_WAIT and when a repeated FIN arrives there. Its expiry moves the session
