@@ -27,7 +27,10 @@ UNITS = {
     "yl_rtx_records": "unit/rtx",
     "yl_rtx_timers": "unit/rtx",
     "yl_tx_sched": "unit/tx",
-    "yl_spec_tx": "unit/tx",
+    "yl_spec_tx": "unit/spec",
+    "yl_spec_arm": "unit/spec",
+    "yl_spec_late": "unit/spec",
+    "yl_spec_tpl": "unit/spec",
     "yl_spec_hdr": "unit/tx",
     "yl_spec_build": "unit/tx",
     "yl_host": "unit/host",
@@ -99,6 +102,7 @@ def shuf(items, count):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--units", nargs="*", help="draw only from these units")
     options = parser.parse_args()
 
     rows = []
@@ -108,7 +112,8 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
 
     lines = [entry for entry in candidate_lines()
-             if (str(entry[0].relative_to(ROOT)), str(entry[1])) not in taken]
+             if (str(entry[0].relative_to(ROOT)), str(entry[1])) not in taken and
+             (not options.units or entry[0].stem in options.units)]
     control = [entry for entry in lines if entry[3] == "control"]
     data = [entry for entry in lines if entry[3] == "data"]
     half = options.count // 2
