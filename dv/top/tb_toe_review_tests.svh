@@ -292,6 +292,8 @@ longint      egress_pop_cycles[$];
 longint      egress_popped[$];
 longint      egress_pushed;
 longint      egress_pushed_beats;
+longint      egress_pushed_segments;
+longint      egress_segment_pops[$];
 bit [31:0]   egress_good_pos;
 bit [31:0]   egress_good_seq[$];
 int unsigned egress_good_len[$];
@@ -306,6 +308,7 @@ longint      egress_excess_bytes;
 
 localparam int EGRESS_MAX_BEATS = 182;
 localparam int EGRESS_BYTES = 2048;
+localparam int EGRESS_SEGMENTS = 32;
 
 // The header of a segment is on the lane by word 9 of its frame. Its fit is decided no later than
 // 16 cycles after /S/, which leaves 7 cycles for the parser.
@@ -333,6 +336,8 @@ task automatic egress_start(toe_session s);
   egress_popped.delete();
   egress_pushed = 0;
   egress_pushed_beats = 0;
+  egress_pushed_segments = 0;
+  egress_segment_pops.delete();
   egress_excess = 0;
   egress_excess_bytes = 0;
   egress_acks.delete();
@@ -402,6 +407,7 @@ task automatic egress_watch_payload();
     egress_pop_cycles.push_back(beat.cycle);
     egress_popped.push_back(((egress_popped.size() != 0) ? egress_popped[$] : 0) + $countones(beat.keep));
     if (beat.last) begin
+      egress_segment_pops.push_back(beat.cycle);
       egress_group_done(s);
       egress_group.delete();
     end
@@ -468,9 +474,18 @@ function void egress_popped_by(longint cycle, output longint bytes, output longi
   bytes = (i >= 0) ? egress_popped[i] : 0;
 endfunction
 
+// Segments whose last beat has left m_rx up to and including a cycle
+function longint egress_segments_popped_by(longint cycle);
+  int i;
+  i = egress_segment_pops.size() - 1;
+  while (i >= 0 && egress_segment_pops[i] > cycle) i--;
+  return i + 1;
+endfunction
+
 // Whether segment k surely fits or surely misses when its header is taken, with the segments
-// resolved so far. Room is counted in bytes and in whole beats, and only a fit that both agree on
-// is decided.
+// resolved so far. Room is counted in bytes, in whole beats and in segments, and only a fit that
+// all agree on is decided. The segment on the m_rx output register may or may not count, so the
+// segment limit is taken one lower for a fit and one higher for a miss.
 function void egress_fit(int k, output bit fits, output bit misses);
   longint      bytes_early;
   longint      beats_early;
@@ -483,9 +498,14 @@ function void egress_fit(int k, output bit fits, output bit misses);
   egress_popped_by(egress_sent[k].start_cycle - 1, bytes_early, beats_early);
   egress_popped_by(egress_sent[k].start_cycle + EGRESS_HEADER_WINDOW, bytes_late, beats_late);
   fits   = egress_pushed - bytes_early + length <= EGRESS_BYTES &&
-           8 * (egress_pushed_beats - beats_early + beats) <= EGRESS_BYTES;
-  misses = egress_pushed - bytes_late + length > EGRESS_BYTES &&
-           8 * (egress_pushed_beats - beats_late + beats) > EGRESS_BYTES;
+           8 * (egress_pushed_beats - beats_early + beats) <= EGRESS_BYTES &&
+           egress_pushed_segments - egress_segments_popped_by(egress_sent[k].start_cycle - 1) + 1 <
+               EGRESS_SEGMENTS;
+  misses = (egress_pushed - bytes_late + length > EGRESS_BYTES &&
+            8 * (egress_pushed_beats - beats_late + beats) > EGRESS_BYTES) ||
+           egress_pushed_segments -
+               egress_segments_popped_by(egress_sent[k].start_cycle + EGRESS_HEADER_WINDOW) + 1 >
+               EGRESS_SEGMENTS + 1;
 endfunction
 
 function void egress_room_range(longint start, output longint least, output longint most);
@@ -537,6 +557,7 @@ function void egress_resolve(toe_session s, int k, int result);
   if (result != 0) begin
     egress_pushed += length;
     egress_pushed_beats += beats;
+    egress_pushed_segments++;
   end
 
   if (result == 2) begin
