@@ -81,8 +81,13 @@ def build(folder, coverage, jobs, build_root):
 def run_one(folder, mdir, test, args, seed, timeout, coverage):
     outdir = mdir / "out" / test
     outdir.mkdir(parents=True, exist_ok=True)
+    # A seed given in tests.list wins over the runner's for the testbench, since the first
+    # +seed on the line counts. The runner's seed still sets Verilator's initial values.
+    listed = [arg for arg in args if arg.startswith("+seed=")]
+    test_seed = int(listed[-1].split("=", 1)[1]) if listed else seed
+    args = [arg for arg in args if not arg.startswith("+seed=")]
     cmd = [str(mdir / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-           f"+seed={seed}", f"+outdir={outdir}", *args]
+           f"+seed={test_seed}", f"+outdir={outdir}", *args]
     if coverage:
         cmd.append(f"+verilator+coverage+file+{outdir / 'coverage.dat'}")
     start = time.time()
