@@ -2,8 +2,9 @@ Design review
 =============
 
 The plan of the block was reviewed twice before design work, by readers who
-had only the requirements and the plan. Each finding below is a failing case
-that was worked through the plan, with the fix that was made and the test or
+had only the requirements and the plan, and the first landed RTL was reviewed
+as code (see `Code review`_). Each finding below is a failing case that was
+worked through the plan or the RTL, with the fix that was made and the test or
 run that covers it. Rows marked *open* are in the known-issues list of the
 README.
 
@@ -24,7 +25,8 @@ README.
      - A per-session ingress-open bit is set at the first beat and cleared at
        the last, and is read in the arm check stage together with the
        first-beat claim of the same cycle. The packet wins a tie.
-     - open (speculative path not built)
+     - ``top/arm_during_packet``, ``top/arm_refusals``, ``unit/spec``
+       refuse, ``unit/host`` ingress (ODROP_SPEC)
    * - DR-2
      - A session's only order ends and the next decision still sees the old
        eligibility, so the same record is sent twice.
@@ -53,7 +55,8 @@ README.
      - An armed or in-flight speculative frame counts as unsent data for the
        FIN, CLOSE disarms an armed frame, and an arm is refused while CLOSE is
        pending.
-     - open (speculative path not built)
+     - ``top/close_with_armed_frame``, ``top/arm_refusals``
+       (REFUSE_CLOSE_PEND), ``unit/tcp_state`` spec_hooks
    * - DR-6
      - A window probe answered with ``ack == snd_una`` and a new window never
        reopens a zero window.
@@ -66,8 +69,8 @@ README.
      - invariant broken
      - Every exit from ESTABLISHED disarms or aborts the frame, and a commit
        is refused unless the session is ESTABLISHED in the commit cycle.
-     - ``unit/tcp_state`` abort for the kill. The disarm is open
-       (speculative path not built)
+     - ``top/kill_with_armed_frame``, ``top/rst_mid_speculation``,
+       ``unit/spec`` disarm, ``unit/tcp_state`` kills and abort
    * - DR-8
      - A write ending within a line of the free-space limit writes its last
        partial line whole over unacknowledged bytes.
@@ -81,7 +84,8 @@ README.
      - data corruption
      - A cancel before /S/ withdraws the grant, and the transmit-register abort
        acts only on the speculative frame.
-     - open (speculative path not built)
+     - ``top/cancel_behind_other_frame``, ``unit/tx/sched``
+       sched_withdraw, ``unit/spec`` cancel
    * - DR-10
      - A session reopened after TIME_WAIT keeps state of the old connection.
      - hang
@@ -102,19 +106,21 @@ README.
      - target missed
      - A frame's length is counted in the words it occupies, /S/ word through
        /T/ word.
-     - open (speculative path not built)
+     - ``top/busy_port_commit`` (194 cycles behind a 191-word frame,
+       the limit), ``unit/tx/sched`` sched_busy_bound
    * - DR-13
      - A bind in the word that holds the fixup needed a five-operand sum and
        the word mux in one input cycle.
      - clock missed
      - The fixup is registered from the bind and merged between M1 and M2.
-     - open (speculative path not built)
+     - ``top/bind_to_wire`` (2 cycles for a field in the fixup's word),
+       ``unit/spec`` fixup and late
    * - DR-14
      - The reservation took effect while a granted frame was about to start,
        so a commit waited a whole frame.
      - target missed
      - A frame whose grant is registered counts as on the wire.
-     - open (speculative path not built)
+     - ``top/reserve_under_load``, ``unit/tx/sched`` sched_armed
    * - DR-15
      - The ACK target was measured to the first scheduling decision that uses
        the new window.
@@ -152,7 +158,7 @@ README.
      - data corruption
      - A frame whose declared field is unbound when its word leaves the
        builder is aborted and reported.
-     - open (speculative path not built)
+     - ``top/unbound_field_abort``, ``unit/spec`` late
    * - R-5
      - ``ack_sent`` initialised to a fixed value never catches up with half of
        the peer's initial sequence numbers.
@@ -166,4 +172,99 @@ README.
      - target missed
      - Every new non-speculative grant is blocked from the cycle the arm is
        accepted.
-     - open (speculative path not built)
+     - ``top/reserve_under_load``, ``top/commit_to_start``
+
+Code review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C-1
+     - The 4-tuple match compared 96 bits of 32 entries, encoded and drove
+       the hint in one cycle, and a placed run of ``yl_rx_parse`` missed
+       425 MHz by 290 ps.
+     - clock missed
+     - Each 16-bit half of the tuple is compared in the cycle its word
+       arrives and registered, and the lookup only ANDs six vectors.
+     - ``make unit_place UNIT=yl_rx_parse`` (+265 ps after global
+       placement), ``unit/rx_parse``
+   * - C-2
+     - 40 to 49 cell levels from the receive event and the send note into
+       the per-session registers of ``yl_tcp_state``.
+     - clock missed
+     - A compare stage reads the session at header time from the early
+       header copy, and an apply stage writes at the event, with the bypasses
+       in :doc:`tcp_state`.
+     - ``top/ack_latency`` (5 to 6 cycles), ``unit/tcp_state``,
+       ``make model``. Placement: see the README
+   * - C-3
+     - A segment that overflowed the egress FIFO after the parser sampled
+       its flag was marked bad but acknowledged, so its bytes were lost.
+     - data corruption
+     - The parser takes a segment only when its whole payload and a record
+       fit at header time and reserves them, and leaves out a segment that
+       does not fit, unacknowledged.
+     - ``unit/rx_parse/egress`` room and room_random,
+       ``top/egress_room_stall_*``
+   * - C-4
+     - After a kill, the scheduler popped one retransmission from a stale
+       copy of the offer, so a segment followed the RST.
+     - data corruption
+     - A kill holds every request of the session but its RST until the next
+       OPEN.
+     - ``unit/tx/sched`` sched_kill, ``top/rst_after_kill_rto_*``, the top
+       assertion ``a_silent_after_rst``
+   * - C-5
+     - An unacceptable ACK in SYN_SENT got no RST.
+     - protocol
+     - An RST at the ACK's value is sent and the session stays in SYN_SENT.
+     - ``unit/tcp_state`` syn_sent_answer, ``top/syn_sent_bad_ack_rst``
+   * - C-6
+     - A repeated FIN in TIME_WAIT did not restart the timer.
+     - protocol
+     - The FIN is acknowledged again and the timer is reloaded.
+     - ``unit/tcp_state`` time_wait_fin, ``top/time_wait_repeated_fin``
+   * - C-7
+     - A probe expiry requested a probe without checking the condition
+       again.
+     - protocol
+     - The expiry is checked again when the event pipeline applies it.
+     - ``unit/tcp_state`` probe_recheck, ``top/probe_recheck``
+   * - C-8
+     - OPEN was accepted while the session's RST was still waiting.
+     - protocol
+     - OPEN is refused while the session has a control request in CLOSED.
+     - ``top/open_refused_rst_pending``
+   * - C-9
+     - Back-to-back order packets of one session left about 5 idle cycles
+       between them.
+     - throughput
+     - The commit of a packet is bypassed into the first-beat decision of
+       the next one of its session.
+     - ``unit/host`` ingress_rate (1.000 beats a cycle),
+       ``top/order_throughput_*``
+   * - C-10
+     - The Murphi model of the event pipeline ran past five minutes.
+     - run missed
+     - The model follows the new pipeline at one session and finishes in
+       185 s, and :doc:`model` says what it leaves out.
+     - ``make model``
+   * - C-11
+     - Mutants 18 and 30 of ``yl_rtx_timers`` survived.
+     - test gap
+     - Both are proved equivalent by eqy at two sessions, 30 under the
+       state owner's guarantee for the two cycles after an OPEN.
+     - ``make mutant-proofs``, ``make mutants``
+   * - C-12
+     - The RTO resent a SYN with sequence ISS + 1.
+     - protocol
+     - The resent SYN carries the ISS.
+     - ``top/syn_retransmit_iss``
+

@@ -298,6 +298,88 @@ test named after the behaviour it checks:
    * - ``ack_sent`` with a peer ISN above 2^31
      - ``peer_isn_high_single_ack``
 
+Speculative path tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``commit_to_start``
+     - commit to /S/ with the port reserved and idle, over random traffic
+   * - ``bind_to_wire``
+     - every bind at its deadline, fields in the fixup's word, odd offsets
+       and odd template lengths
+   * - ``cancel_window``
+     - cancels from the /S/ to the last payload word, the abort word, FCS
+       spilling into the next word
+   * - ``busy_port_commit``
+     - commit behind the longest untagged frame (DR-12)
+   * - ``fixup_zero``
+     - fixup results 0x0000 and 0xFFFF and a TCP checksum that computes to
+       0x0000
+   * - ``arm_refusals``
+     - every arm refusal reason in its order, with its ARM_REFUSED event
+   * - ``arm_during_packet``
+     - an ARM meeting the first beat of an order packet of its session (DR-1)
+   * - ``not_armed_requests``
+     - BIND, COMMIT and CANCEL with nothing armed, a BIND too late, a BIND
+       of an unused field
+   * - ``unbound_field_abort``
+     - a used field left unbound ends the frame with /E/ and is reported
+   * - ``zero_window_during_arm``
+     - a window update before, in and after the arm's check cycle
+   * - ``rst_mid_speculation``
+     - a peer RST while armed, on the wire before the commit point and at it
+   * - ``kill_with_armed_frame``
+     - ABORT and the retry limit while armed, then a COMMIT (DR-7)
+   * - ``close_with_armed_frame``
+     - CLOSE while armed with the reservation lapsed (DR-5)
+   * - ``cancel_behind_other_frame``
+     - a cancel of a committed frame waiting behind another frame (DR-9)
+   * - ``reserve_under_load``
+     - an arm during back-to-back traffic: no other /S/ after ``r + 3``
+       (DR-14)
+   * - ``template_write_while_armed``
+     - SLVERR for a write to the armed template and to a frame on the wire
+   * - ``ack_beyond_spec_frame``
+     - an ACK covering a frame before its commit point is refused
+       (invariant 4), and the frame's bytes are what a retransmission sends
+   * - ``spec_random`` (2 seeds)
+     - orders, peer data and speculative frames with random binds, commits
+       and cancels, counting how often each corner case is reached
+
+Review case tests
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``egress_room_stall_header``, ``_payload``, ``_last``
+     - the consumer stalled so that room runs out before a segment's header,
+       between its header and payload, and on its last word. No ACK ever
+       covers a byte not delivered with ``tuser`` high
+   * - ``rst_after_kill_rto_same_cycle``, ``_apart``
+     - an RTO expiry and a kill (ABORT or peer RST) swept around each other,
+       nothing of the session after its RST
+   * - ``syn_sent_bad_ack_rst``
+     - an unacceptable ACK in SYN_SENT answered by an RST at the ACK's value
+   * - ``syn_retransmit_iss``
+     - the SYN resent by the RTO carries the ISS
+   * - ``time_wait_repeated_fin``
+     - a repeated FIN in TIME_WAIT is acknowledged and restarts the timer
+   * - ``probe_recheck``
+     - no window probe after a window update that came before the expiry
+   * - ``open_refused_rst_pending``
+     - OPEN refused while the session's RST waits to be sent
+   * - ``order_throughput_same_session``, ``_alternating``
+     - order packets at one beat a cycle
+
 How targets are measured
 ------------------------
 
@@ -324,8 +406,19 @@ the last FCS byte of the 256th. The driver keeps the clause 46 minimum gap, so
 a minimum-size frame arrives every 10.5 cycles on average, and every frame
 must be counted and every segment delivered with ``tuser`` high.
 
-The speculative-path targets (commit to /S/, bind to the wire, cancel) are
-not measured yet.
+The speculative-path targets are measured by the strategy-port agent, which
+records the cycle of every request and of every /S/, byte and abort word on
+the transmit lane. ``commit_to_start`` counts from a COMMIT presented with
+the port reserved and idle (see :doc:`interface`) to the /S/ of the armed
+frame. ``bind_to_wire`` places each BIND in the last cycle that is accepted
+for its field, including fields in the fixup's word, and counts to the cycle
+the field's first byte is on the lane. ``cancel_window`` presents a CANCEL in
+each cycle from the /S/ up to the last payload word and checks that it is
+honored up to the cycle before that word and refused in it.
+``busy_port_commit`` commits while the longest untagged frame of the test is
+on the lane, with /T/ in lane 6 and the deficit at its limit, and compares the
+wait with that frame's words plus 3. Each prints ``measure <name> min <n> max
+<n> count <n>``.
 
 Cover points
 ------------
@@ -518,49 +611,17 @@ never accepted).
 Planned tests
 -------------
 
-The tests below are part of the plan and wait for the speculative path. Each
-names the case it must reach.
+The tests below are part of the plan and not written yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Case
-   * - ``commit_to_start``
-     - commit to /S/ with the port reserved, at most 2 cycles over random
-       traffic
-   * - ``bind_to_wire``
-     - a bind to its bytes on the wire, at most 2 cycles, including a field in
-       the fixup's word
-   * - ``cancel_window``
-     - a cancel one cycle before and in the cycle of the last payload word,
-       with the FCS spilling into the next word
-   * - ``busy_port_commit``
-     - commit on a busy port, with the longest untagged frame, /T/ in lane 6
-       and the deficit at its limit
-   * - ``arm_during_packet``
-     - an arm meeting the first beat of an order packet of its session
-   * - ``close_with_armed_frame``
-     - CLOSE while a frame is armed with its reservation lapsed
-   * - ``kill_with_armed_frame``
-     - ABORT, RST and the retry limit while a frame is armed, then a commit
-   * - ``cancel_behind_other_frame``
-     - cancel of a committed frame waiting behind another session's frame
-   * - ``reserve_under_load``
-     - an arm in mid-frame under back-to-back 1500-byte traffic, then the
-       commit latency
-   * - ``unbound_field_abort``
-     - a declared field left unbound as its word leaves the builder, and a
-       bind refused as too late
-   * - ``fixup_zero``
-     - fixup results of 0x0000 and 0xFFFF, fields at odd offsets, a template
-       of odd length
-   * - ``zero_window_during_arm``
-     - the window opening in the cycle before, of and after an arm
-   * - ``rst_mid_speculation``
-     - an RST while armed, on the wire before the commit point, and at it
    * - ``rto_during_speculation``
-     - an RTO of the session whose frame is on the wire
+     - an RTO of the session whose speculative frame is on the wire, before
+       and at its commit point (``unit/rtx`` spec covers it at unit level)
    * - ``lost_rst_after_abort``
      - ABORT in CLOSE_WAIT with the RST lost: one RST, RESET, no more frames,
        and the peer's next segment counted as unmatched
+
