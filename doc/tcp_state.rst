@@ -209,7 +209,10 @@ session or an OPEN of its session falls on its cycle. Displaced by a write,
 it is retried in the next cycle, and otherwise the picker chooses again
 among sessions that are not held. An advancing ACK clears the pending RTO
 and retry limit bits of its session, because the timer was restarted by that
-ACK. A set of those bits in the same cycle loses to the ACK.
+ACK. A set of those bits in the same cycle loses to the ACK. A repeated FIN
+in TIME_WAIT clears the pending TIME_WAIT bit in the cycle it is written and
+in the next cycle, because ``yl_rtx`` sees the restart on ``ack_note_o`` one
+cycle later and can hand over an expiry in that cycle.
 
 Header contract
 ~~~~~~~~~~~~~~~
@@ -289,8 +292,10 @@ cycle n is visible in the requests in cycle n + 1.
 requested. The scheduler must place the sequence numbers as :doc:`tcp` gives
 them: SYN at ``snd_una``, FIN at the commit tail, probe at ``snd_una - 1``,
 ACK at ``snd_nxt``, and RST at ``snd_nxt``, or at ``rst_seq_o`` without the
-ACK flag while ``rst_answer_o`` is set. An answer still owed when the
-SYN-ACK is accepted is withdrawn.
+ACK flag while ``rst_answer_o`` is set. The scheduler sends that answer with
+kind ``CTL_RST_ANSWER``, and its send note clears the RST request as a
+``CTL_RST`` note does and leaves ``ack_sent`` alone. An answer still owed
+when the SYN-ACK is accepted is withdrawn.
 
 In CLOSED the only request that can be raised is RST, so ``ctl_req_o`` of a
 CLOSED session is set exactly while its RST waits to be sent. The host must
@@ -364,10 +369,12 @@ receive event must appear in exactly the cycle the rules give.
      - unacceptable ACK and SYN-ACK in SYN_SENT answered by an RST at the ACK
        value, the session stays in SYN_SENT, an RST with a wrong ACK and an
        ACK of the SYN alone dropped, the answer withdrawn by the SYN-ACK, an
-       answer still owed after ABORT keeps ``ctl_req_o`` set in CLOSED
+       answer still owed after ABORT keeps ``ctl_req_o`` set in CLOSED, and
+       a ``CTL_RST_ANSWER`` note at ``rst_seq_o`` clears it
    * - ``time_wait_fin``
      - repeated FIN in TIME_WAIT acknowledged again with a TIME_WAIT restart
-       on ``ack_note_o``
+       on ``ack_note_o``, a TIME_WAIT expiry in the write cycle of a repeated
+       FIN and one cycle after it dropped, a later expiry closing the session
    * - ``probe_recheck``
      - probe expiry with an open window, with a fitting segment, with data
        outstanding, at zero window with data waiting, after the window
@@ -385,15 +392,3 @@ receive event must appear in exactly the cycle the rules give.
    * - ``close_in_syn_sent``, ``syn_retransmit``
      - counterexamples of the pipeline model (see :doc:`model`)
 
-Limitations
------------
-
-The RST answer in SYN_SENT is requested and published, but the scheduler
-still places every RST at ``snd_nxt`` and the frame builder sets the ACK
-flag on every RST. Until ``yl_tx_sched`` takes ``rst_seq_o`` while
-``rst_answer_o`` is set and the builder clears the ACK flag for it, the
-answer leaves with the wrong sequence number.
-
-The TIME_WAIT restart is raised on ``ack_note_o`` (valid with ``advanced``
-and ``dup3`` clear), but ``yl_rtx`` does not yet restart its TIME_WAIT count
-on it.

@@ -50,14 +50,19 @@ byte. ``yl_mac_tx`` adds the preamble, the padding to 60 bytes and the FCS.
      - ``desc.seq``
      - ``rcv_nxt``
      - none
+   * - ``CTL_RST_ANSWER``
+     - RST
+     - ``desc.seq`` (the ACK value it answers)
+     - 0
+     - none
    * - ``CTL_ACK``, ``CTL_PROBE``
      - ACK
      - ``desc.seq``
      - ``rcv_nxt``
      - none
 
-The ACK field is ``status[s].rcv_nxt`` in the cycle the builder accepts the
-descriptor, and the same value is driven on ``frame_ack`` from the start of
+The ACK field of a frame with the ACK flag is ``status[s].rcv_nxt`` in the
+cycle the builder accepts the descriptor, and the same value is driven on ``frame_ack`` from the start of
 the frame until the next start. The window field is ``cfg.rcv_wnd`` as
 written, without scaling, on every segment including the SYN. The IPv4
 header has TOS 0, ID 0, DF set and TTL ``cfg.ip_ttl``. The SYN options are
@@ -148,10 +153,31 @@ Classes
        and ``unsent_sum[s]``
    * - control
      - ``ctl_req[s]``, ``ctl_kind[s]``
-     - ``seq`` = ``snd_nxt``, or ``snd_una - 1`` for a window probe, length 0
+     - length 0, ``seq`` as in the table below
+
+.. list-table:: Control sequence numbers
+   :header-rows: 1
+
+   * - Kind
+     - ``seq``
+   * - ``CTL_SYN``
+     - ``snd_una``, which is the ISS for the first SYN and every SYN sent again
+   * - ``CTL_PROBE``
+     - ``snd_una - 1``
+   * - ``CTL_RST_ANSWER``
+     - ``rst_seq[s]``
+   * - ``CTL_ACK``, ``CTL_FIN``, ``CTL_RST``
+     - ``snd_nxt``
 
 The request inputs of the three ordinary classes are registered once
 (``data_req_q``, ``ctl_req_q``, ``ctl_kind_q`` and the retransmit head). A
+``CTL_RST`` request with ``rst_answer[s]`` set is registered as
+``CTL_RST_ANSWER``, the answer to an unacceptable ACK in SYN_SENT. Its
+sequence number is registered with the control pick from the same cycle of
+``yl_tcp_state`` as the kind, because a SYN-ACK accepted in the next cycle
+overwrites ``rst_seq`` with ISS + 1, which must never go out in an RST
+without ACK. An answer withdrawn by that SYN-ACK can still be sent once with
+its old sequence number, which the peer drops or answers with an ACK. A
 session is eligible in an ordinary class when its request is set, its
 ``in_flight`` bit is clear, its ``hdr_valid`` bit is set and it is not held
 back (see `Sessions held back`_). The retransmit class follows the order of
@@ -210,7 +236,7 @@ Two rules keep stale or late frames off the wire:
      - none
    * - a session killed by ``kill``
      - from the kill cycle to its next OPEN on ``cmd``
-     - control frames of kind ``CTL_RST``
+     - control frames of kind ``CTL_RST`` or ``CTL_RST_ANSWER``
 
 A pure ACK of the armed session must not go out after the armed frame,
 because it would carry the old ``snd_nxt``. Such a frame can already be
@@ -227,10 +253,14 @@ pure ACK or a window probe can be dropped, and an assertion checks it.
 
 A kill squashes every registered offer and pick of the session. A pick
 registered before the kill is dropped at the decision in the kill cycle, and
-from then on the session is eligible only with a control request of kind
-``CTL_RST``. Frames of the session decided before the kill start ahead of
-its RST, so no other frame of the session starts after its RST until the
-next OPEN. An assertion checks this at every ``tx_start``.
+from then on the session is eligible only with an RST request. Frames of the
+session decided before the kill start ahead of its RST, so no other frame of
+the session starts after its kill RST (``CTL_RST``) until the next OPEN. An
+assertion checks this at every ``tx_start``. The SYN_SENT answer
+(``CTL_RST_ANSWER``) is not a kill. The session stays in SYN_SENT and can
+send more answers and SYN retransmissions after it, so the assertion leaves
+it out. An answer still owed when ABORT closes the session is the only frame
+it can send before the next OPEN.
 
 Priority and aging
 ~~~~~~~~~~~~~~~~~~
@@ -698,7 +728,9 @@ model at the handshake, decodes every frame from the builder words and
 checks every header field and both checksums against its own computation
 and the payload against the bank. A lane monitor checks the preamble, the
 FCS with its own CRC-32 and the bytes on the 25GMII lane. With ``+mac=0`` a
-model of the MAC timing replaces ``yl_mac_tx``.
+model of the MAC timing replaces ``yl_mac_tx``. Half of the RST requests come
+with ``rst_answer`` set and a random ``rst_seq``, and must leave with flags RST
+only, that sequence number and an ACK field of 0.
 
 .. list-table::
    :header-rows: 1
@@ -760,6 +792,12 @@ and the lane is decoded word by word.
        No pop from the kill cycle on, no descriptor but the RST accepted from
        two cycles after the kill, nothing of the session after its RST, and a
        frame again after OPEN
+   * - ``sched_answer``
+     - a session in SYN_SENT sends three RST answers and two SYN
+       retransmissions in turn. Each answer has kind ``CTL_RST_ANSWER`` and
+       its own sequence number in the descriptor and the note, each SYN has
+       sequence ``snd_una`` (ISS) while ``snd_nxt`` is ISS + 1, and every
+       frame after an answer starts
 
 ``dv/formal/tx_sched.sby`` is a bounded proof of ``yl_tx_sched`` at two
 sessions with ``AgeLimit`` 2, to a depth of 45 cycles, under a builder and MAC
@@ -770,7 +808,8 @@ constrain them: an arm is refused for a session with data, a retransmission
 offer or a granted data or retransmission frame, and while a speculative
 frame is in flight, it follows a disarm by at least two cycles, ``go`` only
 comes with ``armed`` and never for a killed session, and only a killed
-session owes an RST. The proof shows that no session is handed a second
+session owes an RST. ``rst_answer`` is tied low, so the SYN_SENT answer is
+not covered by the proof. The proof shows that no session is handed a second
 descriptor before its send note, that ``in_flight`` covers every granted
 frame, that a class with a ready request is passed over at most
 ``AgeLimit + 2`` decisions, and, for the armed class, that no ordinary frame

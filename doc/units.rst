@@ -35,8 +35,9 @@ or compare, so a consumer can register it directly.
        waits to be sent
    * - ``rst_answer[s]``, ``rst_seq[s]``
      - yl_tcp_state
-     - the owed RST answers an unacceptable ACK in SYN_SENT. It goes out with
-       sequence ``rst_seq`` and without the ACK flag
+     - the owed RST answers an unacceptable ACK in SYN_SENT. yl_tx_sched
+       sends it as kind ``CTL_RST_ANSWER``, with sequence ``rst_seq`` and
+       without the ACK flag
    * - ``unsent_valid[s]``, ``unsent_len[s]``, ``unsent_sum[s]``
      - yl_rtx
      - the oldest committed segment not yet sent, from the record ring
@@ -100,7 +101,8 @@ are given in :doc:`tcp_state`.
 yl_tcp_state answers every event with ``has_payload`` set by one ``verdict``,
 in order. Its ``ack_note`` reports an ACK that advanced ``snd_una`` or a third
 duplicate ACK, and with both bits clear a repeated FIN in TIME_WAIT, on which
-yl_rtx restarts the TIME_WAIT timer. ``verdict.good`` is set only when every
+yl_rtx restarts the TIME_WAIT timer. A TIME_WAIT expiry that has already left
+yl_rtx when the note arrives is dropped by yl_tcp_state (see :doc:`rtx`). ``verdict.good`` is set only when every
 verdict bit of the event is set and the segment was accepted in order. The
 updated window of an ACK in cycle 4 is in ``status`` and ``data_req`` in cycle
 5, and in the scheduler's request register ``data_req_q`` in cycle 6.
@@ -215,7 +217,9 @@ because the arm checks refuse a session with unsent data or a retransmission.
 
 yl_tx_sched also takes ``kill``. From the kill cycle until the session's next
 OPEN it decides no frame of the session but its RST, so nothing of the
-session starts after the RST.
+session starts after the kill RST (``CTL_RST``). The SYN_SENT answer
+(``CTL_RST_ANSWER``) is not a kill, and SYN retransmissions and further
+answers can follow it.
 
 Order ingress and commits
 -------------------------

@@ -327,12 +327,14 @@ package yl_pkg;
     CLS_CTRL = 2'd3
   } tx_class_e;
 
+  // An RST answer is the SYN_SENT reply to a bad ACK, sent without ACK and not a kill
   typedef enum logic [2:0] {
-    CTL_ACK   = 3'd0,
-    CTL_SYN   = 3'd1,
-    CTL_FIN   = 3'd2,
-    CTL_RST   = 3'd3,
-    CTL_PROBE = 3'd4
+    CTL_ACK        = 3'd0,
+    CTL_SYN        = 3'd1,
+    CTL_FIN        = 3'd2,
+    CTL_RST        = 3'd3,
+    CTL_PROBE      = 3'd4,
+    CTL_RST_ANSWER = 3'd5
   } ctl_kind_e;
 
   // Frame descriptor from the scheduler to the builder

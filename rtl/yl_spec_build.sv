@@ -124,6 +124,7 @@ module yl_spec_build
           flags.rst = 1'b1;
           flags.ack = 1'b1;
         end
+        CTL_RST_ANSWER: flags.rst = 1'b1;
         default: flags.ack = 1'b1;
       endcase
     end
@@ -136,6 +137,7 @@ module yl_spec_build
   logic accept;
   logic start;
   logic prep_syn;
+  logic prep_no_ack;
   len_t prep_thl;
 
   // The speculative frame comes from the staging buffer, so the prep slot keeps its frame
@@ -145,6 +147,10 @@ module yl_spec_build
   assign accept       = prep_valid_i && prep_ready_o;
   assign prep_syn     = (prep_desc_i.cls == CLS_CTRL) && (prep_desc_i.kind == CTL_SYN);
   assign prep_thl     = prep_syn ? len_t'(TcpHdrBytes + SynOptBytes) : len_t'(TcpHdrBytes);
+
+  // Frames without the ACK flag carry zero in the ACK field
+  assign prep_no_ack = prep_syn ||
+      ((prep_desc_i.cls == CLS_CTRL) && (prep_desc_i.kind == CTL_RST_ANSWER));
 
   session_t       p_session_q;
   len_t           p_len_q;
@@ -167,7 +173,7 @@ module yl_spec_build
       p_fields_q.ip_len <= prep_desc_i.len + prep_thl + len_t'(IpHdrBytes);
       p_fields_q.ip_csum <= '0;
       p_fields_q.seq <= prep_desc_i.seq;
-      p_fields_q.ack <= prep_syn ? '0 : rcv_nxt_i[prep_desc_i.session];
+      p_fields_q.ack <= prep_no_ack ? '0 : rcv_nxt_i[prep_desc_i.session];
       p_fields_q.flag_word <= {
         prep_syn ? 4'd7 : 4'd5, 4'd0, frame_flags(prep_desc_i.cls, prep_desc_i.kind)
       };

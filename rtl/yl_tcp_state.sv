@@ -123,7 +123,8 @@ module yl_tcp_state
       seq_t'(note_advance);
 
   assign note_carries_ack = note_valid && !(tx_note_i.cls == CLS_CTRL &&
-      (tx_note_i.kind == CTL_SYN || tx_note_i.kind == CTL_RST));
+      (tx_note_i.kind == CTL_SYN || tx_note_i.kind == CTL_RST ||
+       tx_note_i.kind == CTL_RST_ANSWER));
   assign note_ack_later = !ack_sent_valid_q[note_session] || seq_lt(
       ack_sent_q[note_session], tx_note_i.ack
   );
@@ -354,11 +355,11 @@ module yl_tcp_state
         end
         if (tx_note_i.cls == CLS_CTRL) begin
           unique case (tx_note_i.kind)
-            CTL_RST:   done_d[s].rst = req_q[s].rst;
-            CTL_SYN:   done_d[s].syn = req_q[s].syn;
-            CTL_FIN:   done_d[s].fin = req_q[s].fin;
-            CTL_PROBE: done_d[s].probe = req_q[s].probe;
-            default:   done_d[s].ack = req_q[s].ack;
+            CTL_RST, CTL_RST_ANSWER: done_d[s].rst = req_q[s].rst;
+            CTL_SYN:                 done_d[s].syn = req_q[s].syn;
+            CTL_FIN:                 done_d[s].fin = req_q[s].fin;
+            CTL_PROBE:               done_d[s].probe = req_q[s].probe;
+            default:                 done_d[s].ack = req_q[s].ack;
           endcase
         end
       end
@@ -397,10 +398,11 @@ module yl_tcp_state
   end
 
   // Pending work
-  logic [NUM_INJ-1:0] pend_set   [NumSessions];
-  logic [NUM_INJ-1:0] pend_clear [NumSessions];
-  logic [NUM_INJ-1:0] pend_live  [NumSessions];
-  logic [NUM_INJ-1:0] ack_discard [NumSessions];
+  logic      [NUM_INJ-1:0] pend_set   [NumSessions];
+  logic      [NUM_INJ-1:0] pend_clear [NumSessions];
+  logic      [NUM_INJ-1:0] pend_live  [NumSessions];
+  logic      [NUM_INJ-1:0] ack_discard[NumSessions];
+  ack_note_t               ack_note_q;
 
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
@@ -426,6 +428,14 @@ module yl_tcp_state
       if (exec_write && exec_session == session_t'(s) && exec_result.advanced) begin
         ack_discard[s][INJ_RTO]   = 1'b1;
         ack_discard[s][INJ_LIMIT] = 1'b1;
+      end
+
+      // Drop a TIME_WAIT expiry met by a repeated FIN. The timer unit sees the restart a
+      // cycle later, so an expiry it hands over in that cycle is dropped here as well.
+      if ((exec_write && exec_session == session_t'(s) && exec_result.wait_restart) ||
+          (ack_note_q.valid && ack_note_q.session == session_t'(s) && !ack_note_q.advanced &&
+           !ack_note_q.dup3)) begin
+        ack_discard[s][INJ_TIME_WAIT] = 1'b1;
       end
 
       // A repeated request merges with the one being retired
@@ -564,7 +574,6 @@ module yl_tcp_state
 
   // Event outputs
   rx_verdict_t verdict_q;
-  ack_note_t   ack_note_q;
   kill_t       kill_q;
   evt_t        evt_q;
 

@@ -314,6 +314,8 @@ module yl_toe
     .data_req_i     (data_req),
     .ctl_req_i      (ctl_req),
     .ctl_kind_i     (ctl_kind),
+    .rst_answer_i   (rst_answer),
+    .rst_seq_i      (rst_seq),
     .unsent_len_i   (unsent_len),
     .unsent_sum_i   (unsent_sum),
     .rtx_req_valid_i(rtx_req_valid),
@@ -475,13 +477,6 @@ module yl_toe
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
 
-  // The SYN_SENT RST answer waits for a scheduler input
-  logic unused_rst_answer;
-  always_comb begin
-    unused_rst_answer = ^rst_answer;
-    for (int s = 0; s < NumSessions; s++) unused_rst_answer ^= ^rst_seq[s];
-  end
-
 `ifndef SYNTHESIS
   // Frame in the builder's prep slot
   tx_class_e prep_cls_q;
@@ -496,7 +491,7 @@ module yl_toe
     end
   end
 
-  // Sessions whose RST frame has started since their last OPEN
+  // Sessions whose kill RST has started since their last OPEN, the SYN_SENT answer excluded
   logic [NumSessions-1:0] rst_started_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -601,7 +596,7 @@ module yl_toe
     // Invariant 4: snd_una never passes snd_nxt
     `YL_ASSERT(a_inv4_una_within_nxt, state != TCP_CLOSED |-> seq_le(una, nxt), clk_i, rst_n)
 
-    // After its RST starts, a session sends nothing until it is opened again
+    // After its kill RST starts, a session sends nothing until it is opened again
     `YL_ASSERT_NEVER(a_silent_after_rst,
                      rst_started_q[s] && tx_start &&
                          (tx_start_spec ? spec_sched.session == session_t'(s) :

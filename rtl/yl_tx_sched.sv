@@ -18,6 +18,8 @@ module yl_tx_sched
     input  logic         [NumSessions-1:0] data_req_i,
     input  logic         [NumSessions-1:0] ctl_req_i,
     input  ctl_kind_e                      ctl_kind_i     [NumSessions],
+    input  logic         [NumSessions-1:0] rst_answer_i,
+    input  seq_t                           rst_seq_i      [NumSessions],
     input  len_t                           unsent_len_i   [NumSessions],
     input  csum_t                          unsent_sum_i   [NumSessions],
     input  logic                           rtx_req_valid_i,
@@ -65,6 +67,7 @@ module yl_tx_sched
     tx_class_e cls;
     ctl_kind_e kind;
     session_t  session;
+    seq_t      answer_seq;
     tx_desc_t  rtx_desc;
   } sel_t;
 
@@ -107,8 +110,11 @@ module yl_tx_sched
       ctl_req_q       <= ctl_req_i;
       rtx_req_valid_q <= rtx_req_valid_i;
       rtx_req_q       <= rtx_req_i;
+
+      // Mark the SYN_SENT answer, which leaves without ACK and is no kill
       for (int s = 0; s < NumSessions; s++) begin
-        ctl_kind_q[s] <= ctl_kind_i[s];
+        ctl_kind_q[s] <= (ctl_kind_i[s] == CTL_RST && rst_answer_i[s]) ? CTL_RST_ANSWER :
+            ctl_kind_i[s];
       end
     end
   end
@@ -125,7 +131,7 @@ module yl_tx_sched
     for (int s = 0; s < NumSessions; s++) begin
       kill_now[s]   = kill_i.valid && (kill_i.session == session_t'(s));
       armed_mask[s] = spec_i.armed && (spec_i.session == session_t'(s));
-      ctl_rst[s]    = ctl_kind_q[s] == CTL_RST;
+      ctl_rst[s]    = ctl_kind_q[s] == CTL_RST || ctl_kind_q[s] == CTL_RST_ANSWER;
       open_now[s]   = cmd_i.valid && (cmd_i.op == CMD_OPEN) && (cmd_i.session == session_t'(s));
     end
   end
@@ -164,19 +170,24 @@ module yl_tx_sched
   pick_t    data_pick_q;
   pick_t    ctl_pick_q;
   logic     rtx_pick_q;
+  seq_t     answer_seq_q;
 
   assign data_pick = rr_pick(data_elig, data_ptr_q);
   assign ctl_pick  = rr_pick(ctl_elig, ctl_ptr_q);
 
+  // Take the answer sequence from the same cycle as the kind. A SYN-ACK overwrites it with
+  // ISS + 1, which must never go out in an RST without ACK.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      data_pick_q <= '0;
-      ctl_pick_q  <= '0;
-      rtx_pick_q  <= 1'b0;
+      data_pick_q  <= '0;
+      ctl_pick_q   <= '0;
+      rtx_pick_q   <= 1'b0;
+      answer_seq_q <= '0;
     end else begin
-      data_pick_q <= data_pick;
-      ctl_pick_q  <= ctl_pick;
-      rtx_pick_q  <= rtx_elig;
+      data_pick_q  <= data_pick;
+      ctl_pick_q   <= ctl_pick;
+      rtx_pick_q   <= rtx_elig;
+      answer_seq_q <= rst_seq_i[ctl_pick.session];
     end
   end
 
@@ -254,9 +265,10 @@ module yl_tx_sched
           sel_q.kind <= CTL_ACK;
           data_ptr_q <= win_session + session_t'(1);
         end else begin
-          sel_q.cls  <= CLS_CTRL;
-          sel_q.kind <= ctl_kind_q[ctl_pick_q.session];
-          ctl_ptr_q  <= win_session + session_t'(1);
+          sel_q.cls        <= CLS_CTRL;
+          sel_q.kind       <= ctl_kind_q[ctl_pick_q.session];
+          sel_q.answer_seq <= answer_seq_q;
+          ctl_ptr_q        <= win_session + session_t'(1);
         end
         for (int c = 0; c < NumClasses; c++) begin
           if (class_win[c]) begin
@@ -305,7 +317,12 @@ module yl_tx_sched
         desc.sum = unsent_sum_i[sel_q.session];
       end
       default: begin
-        desc.seq = (sel_q.kind == CTL_PROBE) ? sel_snd_una - seq_t'(1) : sel_snd_nxt;
+        unique case (sel_q.kind)
+          CTL_SYN:        desc.seq = sel_snd_una;
+          CTL_PROBE:      desc.seq = sel_snd_una - seq_t'(1);
+          CTL_RST_ANSWER: desc.seq = sel_q.answer_seq;
+          default:        desc.seq = sel_snd_nxt;
+        endcase
       end
     endcase
   end
@@ -452,7 +469,7 @@ module yl_tx_sched
 
   assign in_flight_o = in_flight_q | spec_flight_mask;
 
-  // Killed sessions whose RST has started since their last OPEN
+  // Killed sessions whose kill RST has started since their last OPEN
   logic     [NumSessions-1:0] rst_started_q;
   session_t                   start_session;
 
@@ -503,7 +520,7 @@ module yl_tx_sched
              slot_drop |-> held_desc_q.cls == CLS_CTRL && (held_desc_q.kind == CTL_ACK || held_desc_q.kind == CTL_PROBE),
              clk_i, rst_ni)
 
-  // Kill: nothing of the session follows its RST until the next OPEN
+  // Kill: nothing of the session follows its kill RST until the next OPEN
   `YL_ASSERT(a_killed_rst_only,
              decide && killed_q[win_session] |-> class_win[SlotCtrl] && ctl_rst[win_session],
              clk_i, rst_ni)

@@ -149,10 +149,12 @@ module tb_tcp_state;
     int                note_cycle;
     seq_t              nxt_before;
     logic              fin_before;
+    int                wait_restart_at;
 
     function new();
       state          = TCP_CLOSED;
       close_pending  = 0;
+      wait_restart_at = -10;
       una            = 0;
       nxt            = 0;
       tail           = 0;
@@ -367,6 +369,7 @@ module tb_tcp_state;
           if (st == TCP_TIME_WAIT && e.flags.fin) begin
             push_ack(s, 0, 0, due);
             count_wait_restart++;
+            m.wait_restart_at = fresh ? now : now + 1;
           end
         end else if (seq_before(nxt, e.ack)) begin
           owe(s, 4);
@@ -508,7 +511,8 @@ module tb_tcp_state;
       if (n.cls == CLS_CTRL && (n.kind == CTL_SYN || n.kind == CTL_FIN) && n.seq == m.nxt)
         m.nxt = n.seq + 1;
       if (n.cls == CLS_CTRL && n.kind == CTL_FIN) m.fin_sent = 1;
-      if (!(n.cls == CLS_CTRL && (n.kind == CTL_SYN || n.kind == CTL_RST))) begin
+      if (!(n.cls == CLS_CTRL &&
+            (n.kind == CTL_SYN || n.kind == CTL_RST || n.kind == CTL_RST_ANSWER))) begin
         if (!m.ack_sent_valid || seq_before(m.ack_sent, n.ack)) begin
           m.ack_sent       = n.ack;
           m.ack_sent_valid = 1;
@@ -516,7 +520,7 @@ module tb_tcp_state;
       end
       if (n.cls == CLS_CTRL) begin
         case (n.kind)
-          CTL_RST:   if (!m.raised[0]) m.owe_rst = 0;
+          CTL_RST, CTL_RST_ANSWER: if (!m.raised[0]) m.owe_rst = 0;
           CTL_SYN:   if (!m.raised[1]) m.owe_syn = 0;
           CTL_FIN:   if (!m.raised[2]) m.owe_fin = 0;
           CTL_PROBE: if (!m.raised[3]) m.owe_probe = 0;
@@ -586,6 +590,7 @@ module tb_tcp_state;
     int              count_grants;
     int              count_opens;
     int              count_late;
+    int              count_wait_dropped;
     int              now;
     int              mask_until    [NS];
 
@@ -854,7 +859,12 @@ module tb_tcp_state;
       end
       if (in.spec_commit.valid)
         model.sess[in.spec_commit.session].tail = in.spec_commit.seq + seq_t'(in.spec_commit.len);
-      if (in.tmr.valid) begin
+      // A TIME_WAIT expiry in the write cycle of a repeated FIN or the cycle after is dropped
+      if (in.tmr.valid && in.tmr.kind == TMR_TIME_WAIT &&
+          model.sess[in.tmr.session].wait_restart_at >= now - 1 &&
+          model.sess[in.tmr.session].wait_restart_at <= now) begin
+        env.count_wait_dropped++;
+      end else if (in.tmr.valid) begin
         model.timer(int'(in.tmr.session), in.tmr.kind, now + env.settle_cycles, cur_unsent_valid[in.tmr.session],
                     cur_unsent_len[in.tmr.session]);
         env.settle(int'(in.tmr.session));
@@ -1038,7 +1048,10 @@ module tb_tcp_state;
           CTL_FIN:
           send_note(make_note(
                     s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0, vif.status[s].rcv_nxt));
-          CTL_RST: send_note(make_note(s, CLS_CTRL, CTL_RST, vif.status[s].snd_nxt, '0, '0));
+          CTL_RST:
+          if (vif.rst_answer[s])
+            send_note(make_note(s, CLS_CTRL, CTL_RST_ANSWER, vif.rst_seq[s], '0, '0));
+          else send_note(make_note(s, CLS_CTRL, CTL_RST, vif.status[s].snd_nxt, '0, '0));
           CTL_PROBE:
           send_note(make_note(
                     s, CLS_CTRL, CTL_PROBE, vif.status[s].snd_una - 1, '0, vif.status[s].rcv_nxt));
@@ -1311,7 +1324,10 @@ module tb_tcp_state;
               CTL_FIN:
               note = make_note(s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0,
                                vif.status[s].rcv_nxt);
-              CTL_RST: note = make_note(s, CLS_CTRL, CTL_RST, vif.status[s].snd_nxt, '0, '0);
+              CTL_RST:
+              if (vif.rst_answer[s])
+                note = make_note(s, CLS_CTRL, CTL_RST_ANSWER, vif.rst_seq[s], '0, '0);
+              else note = make_note(s, CLS_CTRL, CTL_RST, vif.status[s].snd_nxt, '0, '0);
               CTL_PROBE:
               note = make_note(s, CLS_CTRL, CTL_PROBE, vif.status[s].snd_una - 1, '0,
                                vif.status[s].rcv_nxt);
@@ -1812,6 +1828,31 @@ module tb_tcp_state;
       expect_true(vif.status[s].state == TCP_TIME_WAIT, "still in TIME_WAIT");
       expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_ACK, "repeated FIN acknowledged again");
       serve(s);
+      idle(env.settle_cycles);
+
+      // An expiry in the write cycle of a repeated FIN, or the cycle after, loses to the FIN
+      for (int delay = 0; delay <= 1; delay++) begin
+        cycle_in_t in;
+        rx_event_t e;
+        e = segment(s, flags_of(1, 0, 1, 0), model.sess[s].rcv - 1, model.sess[s].nxt, 16'd8000, 0);
+        in = idle_in();
+        in.hdr_valid = 1;
+        in.hdr = header_of(e);
+        step(in);
+        in = idle_in();
+        in.rx_valid = 1;
+        in.rx = e;
+        if (delay == 0) in.tmr = '{valid: 1, kind: TMR_TIME_WAIT, session: session_t'(s)};
+        step(in);
+        if (delay == 1) send_timer(s, TMR_TIME_WAIT);
+        idle(env.settle_cycles);
+        expect_true(vif.status[s].state == TCP_TIME_WAIT,
+                    $sformatf("expiry %0d cycle(s) after the repeated FIN dropped", delay));
+        serve(s);
+        idle(env.settle_cycles);
+      end
+
+      // A later expiry ends TIME_WAIT
       send_timer(s, TMR_TIME_WAIT);
       idle(env.settle_cycles);
       expect_true(vif.status[s].state == TCP_CLOSED, "TIME_WAIT ends");
@@ -2078,6 +2119,7 @@ module tb_tcp_state;
       $display("late events %0d, notes just before an event %0d, RST answers %0d, TIME_WAIT restarts %0d",
                env.count_late, model.count_note_before, model.count_rst_answer,
                model.count_wait_restart);
+      $display("TIME_WAIT expiries dropped beside a repeated FIN %0d", env.count_wait_dropped);
       $display("TEST PASSED");
       $finish;
 

@@ -23,6 +23,8 @@ module tb_tx;
       .data_req_i     (vif.data_req),
       .ctl_req_i      (vif.ctl_req),
       .ctl_kind_i     (vif.ctl_kind),
+      .rst_answer_i   (vif.rst_answer),
+      .rst_seq_i      (vif.rst_seq),
       .unsent_len_i   (vif.unsent_len),
       .unsent_sum_i   (vif.unsent_sum),
       .rtx_req_valid_i(vif.rtx_req_valid),

@@ -15,6 +15,8 @@ interface tb_tx_if (
   logic         [NUM_SESSIONS-1:0] data_req;
   logic         [NUM_SESSIONS-1:0] ctl_req;
   ctl_kind_e                       ctl_kind            [NUM_SESSIONS];
+  logic         [NUM_SESSIONS-1:0] rst_answer;
+  seq_t                            rst_seq             [NUM_SESSIONS];
   logic         [NUM_SESSIONS-1:0] unsent_valid;
   len_t                            unsent_len          [NUM_SESSIONS];
   csum_t                           unsent_sum          [NUM_SESSIONS];

@@ -58,6 +58,8 @@ package tb_tx_pkg;
     segment       sent         [          $];
     bit           ctl_pending;
     ctl_kind_e    ctl_kind;
+    bit           rst_answer;
+    seq_t         rst_seq;
     bit           outstanding;
     int           clear_cycle;
     bit           open;
@@ -163,6 +165,7 @@ package tb_tx_pkg;
     int              extra_idle_max;
     int              extra_idle_total;
     int              zero_tcp;
+    int              answers;
     int              zero_ip;
     int              refusals;
     int              req_to_start_min;
@@ -250,6 +253,7 @@ package tb_tx_pkg;
         sm[s].closing     = 0;
         sm[s].outstanding = 0;
         sm[s].ctl_pending = 0;
+        sm[s].rst_answer  = 0;
         sm[s].unsent.delete();
         sm[s].sent.delete();
         for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -304,6 +308,10 @@ package tb_tx_pkg;
               !(tc.csum_zero && s == 0)) begin
         sm[s].ctl_pending = 1;
         sm[s].ctl_kind    = ctl_kind_e'($urandom_range(4, 0));
+
+        // Make some RSTs the SYN_SENT answer, at a sequence of their own
+        sm[s].rst_answer  = sm[s].ctl_kind == CTL_RST && chance(500);
+        sm[s].rst_seq     = $urandom();
       end
 
       // Queue a retransmission
@@ -401,6 +409,8 @@ package tb_tx_pkg;
         vif.unsent_sum[s] = m.unsent.size() > 0 ? m.unsent[0].sum : '0;
         vif.ctl_req[s] = m.open && m.ctl_pending;
         vif.ctl_kind[s] = m.ctl_pending ? m.ctl_kind : CTL_ACK;
+        vif.rst_answer[s] = m.ctl_pending && m.rst_answer;
+        vif.rst_seq[s] = m.rst_seq;
       end
       vif.rtx_req_valid = rtxq.size() > 0;
       vif.rtx_req = '0;
@@ -641,14 +651,20 @@ package tb_tx_pkg;
           seq_t want;
           c = 2;
           if (!m.ctl_pending) fail("control grant without a request");
-          if (d.kind != m.ctl_kind) fail("control kind");
-          want = (d.kind == CTL_PROBE) ? m.snd_una_prev - 1 : m.snd_nxt;
+          if (d.kind != (m.rst_answer ? CTL_RST_ANSWER : m.ctl_kind)) fail("control kind");
+          case (d.kind)
+            CTL_SYN:        want = m.snd_una_prev;
+            CTL_PROBE:      want = m.snd_una_prev - 1;
+            CTL_RST_ANSWER: want = m.rst_seq;
+            default:        want = m.snd_nxt;
+          endcase
           if (d.seq != want || d.len != 0) fail("control descriptor sequence or length");
           e.payload = new[0];
         end
         default: fail("speculative class granted");
       endcase
-      e.ack = (d.cls == CLS_CTRL && d.kind == CTL_SYN) ? '0 : m.rcv_nxt;
+      e.ack = (d.cls == CLS_CTRL && (d.kind == CTL_SYN || d.kind == CTL_RST_ANSWER)) ? '0 :
+          m.rcv_nxt;
       m.outstanding = 1;
       expq.push_back(e);
       prep_hs_cycle = cycle;
@@ -860,6 +876,7 @@ package tb_tx_pkg;
       if ({f[tcp+8], f[tcp+9], f[tcp+10], f[tcp+11]} != e.ack) fail("TCP acknowledgment");
       if (f[tcp+12] != 8'(thl / 4 << 4)) fail("TCP data offset");
       if (flags != expected_flags(e.desc)) fail("TCP flags");
+      if (e.desc.cls == CLS_CTRL && e.desc.kind == CTL_RST_ANSWER) answers++;
       if ({f[tcp+14], f[tcp+15]} != e.gcfg.rcv_wnd) fail("TCP window");
       if ({f[tcp+18], f[tcp+19]} != 0) fail("TCP urgent pointer");
       if (syn && {f[tcp+20], f[tcp+21], f[tcp+22], f[tcp+23], f[tcp+24], f[tcp+25], f[tcp+26],
@@ -893,6 +910,7 @@ package tb_tx_pkg;
           CTL_SYN: fl.syn = 1;
           CTL_FIN: {fl.fin, fl.ack} = 2'b11;
           CTL_RST: {fl.rst, fl.ack} = 2'b11;
+          CTL_RST_ANSWER: fl.rst = 1;
           default: fl.ack = 1;
         endcase
       end
@@ -1004,6 +1022,7 @@ package tb_tx_pkg;
       end
       $display("bank refusals %0d, reopens %0d, zero checksums tcp %0d ip %0d", refusals,
                reopen_count, zero_tcp, zero_ip);
+      $display("SYN_SENT RST answers checked on the lane %0d", answers);
       if (tc.csum_zero && (zero_tcp == 0 || zero_ip == 0)) fail("zero checksum case not reached");
       if (tc.p_refuse > 0 && refusals == 0) fail("no bank refusal reached");
       if (reopen_knob > 0 && reopen_count == 0) fail("no reopen reached");

@@ -37,6 +37,7 @@ module tx_sched_formal
 
   sess_status_t                   status        [NumSessions];
   ctl_kind_e                      ctl_kind      [NumSessions];
+  seq_t                           no_answer_seq [NumSessions];
   len_t                           unsent_len    [NumSessions];
   csum_t                          unsent_sum    [NumSessions];
   logic                           rtx_req_pop;
@@ -67,6 +68,10 @@ module tx_sched_formal
   assign status[1]     = status_1_i;
   assign ctl_kind[0]   = ctl_kind_0_i;
   assign ctl_kind[1]   = ctl_kind_1_i;
+
+  // Leave the SYN_SENT answer out, its RST is no kill
+  assign no_answer_seq = '{default: '0};
+
   assign unsent_len[0] = unsent_len_0_i;
   assign unsent_len[1] = unsent_len_1_i;
   assign unsent_sum[0] = unsent_sum_0_i;
@@ -86,6 +91,8 @@ module tx_sched_formal
       .data_req_i     (data_req_i),
       .ctl_req_i      (ctl_req_i),
       .ctl_kind_i     (ctl_kind),
+      .rst_answer_i   ('0),
+      .rst_seq_i      (no_answer_seq),
       .unsent_len_i   (unsent_len),
       .unsent_sum_i   (unsent_sum),
       .rtx_req_valid_i(rtx_req_valid_i),

@@ -24,6 +24,8 @@ module tb_sched;
   logic         [  Sessions-1:0] data_req;
   logic         [  Sessions-1:0] ctl_req;
   ctl_kind_e                     ctl_kind     [Sessions];
+  logic         [  Sessions-1:0] rst_answer;
+  seq_t                          rst_seq      [Sessions];
   len_t                          unsent_len   [Sessions];
   csum_t                         unsent_sum   [Sessions];
   logic                          rtx_req_valid;
@@ -79,6 +81,8 @@ module tb_sched;
       .data_req_i     (data_req),
       .ctl_req_i      (ctl_req),
       .ctl_kind_i     (ctl_kind),
+      .rst_answer_i   (rst_answer),
+      .rst_seq_i      (rst_seq),
       .unsent_len_i   (unsent_len),
       .unsent_sum_i   (unsent_sum),
       .rtx_req_valid_i(rtx_req_valid),
@@ -274,12 +278,14 @@ module tb_sched;
     kill          = '0;
     data_req      = '0;
     ctl_req       = '0;
+    rst_answer    = '0;
     rtx_req_valid = 1'b0;
     rtx_req       = '0;
     spec          = '0;
     mac_abort     = 1'b0;
     for (int s = 0; s < Sessions; s++) begin
       ctl_kind[s]   = CTL_ACK;
+      rst_seq[s]    = '0;
       unsent_len[s] = '0;
       unsent_sum[s] = '0;
       status[s]     = '0;
@@ -657,6 +663,55 @@ module tb_sched;
     $display("[kill] 15 timings: nothing of the session followed its RST");
   endtask
 
+  // SYN_SENT answers and SYN retransmissions of one session, in turn
+  task automatic test_answer();
+    localparam int Frames = 6;
+    seq_t iss;
+    seq_t want_seq [Frames];
+    ctl_kind_e want_kind [Frames];
+    int got;
+    iss = 32'hFFFF_FFFF;
+
+    // Session 1 in SYN_SENT with its first SYN sent
+    status[1].state = TCP_SYN_SENT;
+    status[1].snd_una = iss;
+    status[1].snd_nxt = iss + 1;
+    status[1].commit_tail = iss + 1;
+    for (int i = 0; i < Frames; i++) begin
+      want_kind[i] = (i % 2 == 0) ? CTL_RST_ANSWER : CTL_SYN;
+      want_seq[i]  = (i % 2 == 0) ? seq_t'(32'h2000_0000 + 32'h0101_0101 * i) : iss;
+    end
+
+    // Raise each request once the note of the previous frame is back
+    for (int i = 0; i < Frames; i++) begin
+      $display("[answer] frame %0d: %s", i, want_kind[i].name());
+      ctl_req[1]    = 1'b1;
+      ctl_kind[1]   = (want_kind[i] == CTL_SYN) ? CTL_SYN : CTL_RST;
+      rst_answer[1] = want_kind[i] == CTL_RST_ANSWER;
+      rst_seq[1]    = (want_kind[i] == CTL_RST_ANSWER) ? want_seq[i] : seq_t'(32'hDEAD_BEEF);
+      got = notes.size();
+      for (int t = 0; t < Timeout && notes.size() == got; t++) step();
+      if (notes.size() == got) fail("no send note");
+      ctl_req[1]    = 1'b0;
+      rst_answer[1] = 1'b0;
+      step(3);
+    end
+
+    // Every descriptor and note as the session asked
+    if (accepted.size() != Frames) fail($sformatf("%0d frames decided", accepted.size()));
+    foreach (accepted[i]) begin
+      if (i >= Frames) break;
+      if (accepted[i].cls != CLS_CTRL || accepted[i].kind != want_kind[i])
+        fail($sformatf("frame %0d kind %s", i, accepted[i].kind.name()));
+      if (accepted[i].seq != want_seq[i])
+        fail($sformatf("frame %0d sequence %08x, expected %08x", i, accepted[i].seq, want_seq[i]));
+      if (notes[i].kind != want_kind[i] || notes[i].seq != want_seq[i])
+        fail($sformatf("note %0d kind or sequence", i));
+    end
+    if (count_starts(1, 0) != Frames) fail("a frame after an answer did not start");
+    $display("[answer] %0d frames: answers at their own sequence, SYNs at snd_una", Frames);
+  endtask
+
   initial begin
     string name;
     errors = 0;
@@ -671,6 +726,7 @@ module tb_sched;
       "abort_preamble": test_abort_preamble();
       "busy_bound": test_busy_bound();
       "kill": test_kill();
+      "answer": test_answer();
       default: fail($sformatf("unknown test %s", name));
     endcase
     step(20);
