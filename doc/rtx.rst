@@ -39,9 +39,23 @@ a line writer that collects bytes into whole lines:
 * The last partial line of a stream is written whole. The bytes after the end
   of the stream in that line are undefined until the next stream writes them.
 
-A writer queues its line operations (up to 3 a cycle, 8 deep) and issues at
-most one a cycle. The write that needs the old line waits for its read data,
-which costs one cycle per stream that starts mid-line.
+The ingress writer keeps a copy of the last partial line of each of the four
+most recent packets that ended mid-line, exactly as it is written to the bank.
+A packet that starts in the line where the previous packet of its session
+ended takes the bytes ahead of its start from that copy and needs no read.
+Back-to-back packets of one session therefore read the bank only for the
+first packet. The copies are dropped while the capture writer is busy,
+because a capture can rewrite such a line in the bank.
+
+A writer queues its line operations (up to 3 a cycle) and issues at most one a
+cycle, in queue order. The ingress queue holds 16 operations and the capture
+queue 8. A write that needs the old line from the bank waits for its read
+data, which costs one cycle per stream that starts mid-line without a copy.
+
+Transmit reads see only the bank, never a queued line. They cannot meet a
+line of a committed packet in the queue, because the record of a packet is
+written only after its last line write has issued (see Segment records
+below), and a transmit of the session starts from that record.
 
 Bank priority
 ~~~~~~~~~~~~~
@@ -65,9 +79,9 @@ In each cycle every bank serves at most one client, in this order:
 
 The last rule keeps an ingress read of a shared line behind the final line
 write of the capture that preceded it. ``ing_ready_o`` is global and depends
-only on the room in the ingress queue and in the commit queue, so one
-session's bank can stall ingress only while transmit reads or a capture keep
-that bank busy.
+only on the room in the ingress queue and in the commit queue. A transmit read
+or a capture therefore stalls ingress only when it holds a bank long enough
+for the ingress queue or the commit queue to fill behind it.
 
 Port timing
 ~~~~~~~~~~~
@@ -92,8 +106,24 @@ Port timing
        after its last byte.
 
 Ingress runs at one beat a cycle when nothing else uses the bank being
-written. The unit test measures 1.000 beats a cycle for back-to-back packets
-of 1460 bytes and of 64 bytes spread over the sessions.
+written. A transmit of the same session takes one bank cycle in two while it
+reads payload, and every line where one packet ends and the next begins is
+written twice. Short packets of one session can therefore exceed the bank
+while a long frame of that session is read, and the queues then fill. The unit
+tests measure:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Traffic
+     - Beats a cycle
+   * - back-to-back packets of 1460 bytes, and of 64 bytes, spread over the
+       sessions
+     - 1.000
+   * - runs of 1 to 8 byte packets between packets of 9 to 120 bytes, one
+       session, its bank read one line every other cycle throughout
+     - 0.966
 
 Segment records
 ---------------
@@ -136,8 +166,8 @@ write a cycle. The ring indices of every session are held in flops:
 An ordinary commit (``ord_commit_i``) must arrive in the cycle of its packet's
 last beat or later. It takes its slot and its room at once, but
 its record is written only after every bank write of the packet has issued,
-so that no reader can see the record before its bytes. The commit waits in an
-8-entry commit queue, and ``ing_ready_o`` drops while fewer than 3 entries
+so that no reader can see the record before its bytes. The commit waits in a
+16-entry commit queue, and ``ing_ready_o`` drops while fewer than 3 entries
 are free. A speculative commit (``spec_commit_i``) is written in the next
 cycle with ``sent`` advanced at the same time, because its frame is already on
 the wire. Both can arrive in one cycle for different sessions. When they meet
@@ -289,7 +319,9 @@ TIME_WAIT timer, and the rules below follow the TCP page (:doc:`tcp`):
      - ``TMR_PROBE``, and the probe timeout doubles up to ``rto_max``.
        Probes raise no event and do not count towards the retry limit.
    * - TIME_WAIT
-     - The session is in TIME_WAIT, loaded with ``time_wait`` on entry.
+     - The session is in TIME_WAIT, loaded with ``time_wait`` on entry and
+       again when ``ack_note_i`` reports a repeated FIN (``valid`` with
+       ``advanced`` and ``dup3`` clear).
      - ``TMR_TIME_WAIT``.
 
 A third duplicate ACK (``ack_note_i.dup3``) queues a walk that resends only
@@ -302,6 +334,12 @@ because ``yl_tcp_state`` resends the SYN, and it also resends a FIN on
 sessions, retry limit first, then RTO, probe and TIME_WAIT. ``evt_o``
 carries EVT_RETRANSMIT with reason bit 0 set for a timeout and bit 1 for a
 fast retransmit. Repeats of one kind that wait for the same session merge.
+
+A repeated FIN wins over a TIME_WAIT expiry. Its note reloads the counter
+even in the expiry cycle, and it takes back an expiry of the previous cycle
+that still waits for ``tmr_evt_o``. An expiry that has already left on
+``tmr_evt_o`` is dropped by ``yl_tcp_state``, which drops a TIME_WAIT expiry
+arriving in the cycle it applies the repeated FIN or in the next one.
 
 Retransmit queue
 ~~~~~~~~~~~~~~~~
@@ -334,8 +372,7 @@ high, so no record is reclaimed while its retransmission is granted or on the
 wire.
 
 The probe condition does not yet include an ARM refused with
-``REFUSE_WINDOW``, and a repeated FIN in TIME_WAIT does not restart the
-timer, because neither event reaches this unit.
+``REFUSE_WINDOW``, because that event does not reach this unit.
 
 Verification
 ------------
@@ -374,6 +411,9 @@ predicted by the reference timers, and every predicted one must appear within
        across the 2^32 wrap
    * - ``throughput``
      - back-to-back ingress at one beat a cycle
+   * - ``read_load``
+     - ingress to one session at one beat a cycle while its bank is read
+       every other cycle, with every read line checked
    * - ``latency``
      - the figures of the table above
    * - ``reset``
@@ -382,7 +422,9 @@ predicted by the reference timers, and every predicted one must appear within
    * - ``timers``
      - go-back after a partial ACK with the bytes reread, reclaim held during
        a retransmission, backoff to the retry limit, fast retransmit,
-       probes until the window opens, TIME_WAIT, SYN_SENT
+       probes until the window opens, TIME_WAIT, a repeated FIN two ticks
+       before the TIME_WAIT expiry, in its cycle and one cycle after it, each
+       followed by a full ``time_wait`` of 5 ticks, SYN_SENT
    * - ``spec``
      - an aborted capture and a lone ``CLS_SPEC`` note that change nothing, an
        RTO while a 256-byte frame is captured with its record pushed during the

@@ -39,7 +39,7 @@ module yl_rtx
     output evt_t                           evt_o
 );
 
-  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueDepth = 16;
   localparam int unsigned MarkW = $clog2(QueueDepth) + 3;
 
   logic     [   MarkW-1:0] ing_mark;

@@ -6,7 +6,7 @@ module yl_rtx_banks
   import yl_pkg::*;
 #(
     parameter int unsigned NumSessions = NUM_SESSIONS,
-    parameter int unsigned QueueDepth = 8,
+    parameter int unsigned QueueDepth = 16,
     localparam int unsigned CountW = $clog2(QueueDepth) + 3
 ) (
     input  logic                       clk_i,
@@ -25,45 +25,47 @@ module yl_rtx_banks
     output logic     [     CountW-1:0] ing_done_o
 );
 
+  localparam int unsigned CaptureDepth = 8;
+  localparam int unsigned CaptureCountW = $clog2(CaptureDepth) + 3;
 
   // Registered capture beat
-  cap_wr_t                    cap_q;
-  logic                       cap_prev_q;
+  cap_wr_t                      cap_q;
+  logic                         cap_prev_q;
 
   // Writer operations
-  logic                       cap_op_valid;
-  logic                       cap_op_write;
-  session_t                   cap_op_session;
-  logic     [     LINE_W-1:0] cap_op_line;
-  logic     [LINE_DATA_W-1:0] cap_op_data;
-  logic                       cap_room;
-  logic                       cap_idle;
-  logic                       cap_pending;
-  logic     [     CountW-1:0] cap_mark;
-  logic     [     CountW-1:0] cap_done;
-  session_t                   cap_last_session_q;
+  logic                         cap_op_valid;
+  logic                         cap_op_write;
+  session_t                     cap_op_session;
+  logic     [       LINE_W-1:0] cap_op_line;
+  logic     [  LINE_DATA_W-1:0] cap_op_data;
+  logic                         cap_room;
+  logic                         cap_idle;
+  logic                         cap_pending;
+  logic     [CaptureCountW-1:0] cap_mark;
+  logic     [CaptureCountW-1:0] cap_done;
+  session_t                     cap_last_session_q;
 
-  logic                       ing_op_valid;
-  logic                       ing_op_write;
-  session_t                   ing_op_session;
-  logic     [     LINE_W-1:0] ing_op_line;
-  logic     [LINE_DATA_W-1:0] ing_op_data;
-  logic                       ing_op_ready;
-  logic                       ing_room;
-  logic                       ing_idle;
-  session_t                   ing_last_session_q;
+  logic                         ing_op_valid;
+  logic                         ing_op_write;
+  session_t                     ing_op_session;
+  logic     [       LINE_W-1:0] ing_op_line;
+  logic     [  LINE_DATA_W-1:0] ing_op_data;
+  logic                         ing_op_ready;
+  logic                         ing_room;
+  logic                         ing_idle;
+  session_t                     ing_last_session_q;
 
   // Transmit read
-  logic                       rd_accept;
-  logic                       rd_valid_q;
-  session_t                   rd_session_q;
+  logic                         rd_accept;
+  logic                         rd_valid_q;
+  session_t                     rd_session_q;
 
   // Bank ports
-  logic                       ram_req            [NumSessions];
-  logic                       ram_we             [NumSessions];
-  logic     [     LINE_W-1:0] ram_addr           [NumSessions];
-  logic     [LINE_DATA_W-1:0] ram_wdata          [NumSessions];
-  logic     [LINE_DATA_W-1:0] ram_rdata          [NumSessions];
+  logic                         ram_req            [NumSessions];
+  logic                         ram_we             [NumSessions];
+  logic     [       LINE_W-1:0] ram_addr           [NumSessions];
+  logic     [  LINE_DATA_W-1:0] ram_wdata          [NumSessions];
+  logic     [  LINE_DATA_W-1:0] ram_rdata          [NumSessions];
 
   // Register the capture beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -78,7 +80,9 @@ module yl_rtx_banks
 
   // A gap in the capture beats ends the stream
   yl_rtx_writer #(
-      .Depth(QueueDepth)
+      .NumSessions(NumSessions),
+      .Depth      (CaptureDepth),
+      .Reuse      (1'b0)
   ) u_cap_writer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -90,6 +94,7 @@ module yl_rtx_banks
       .beat_keep_i   (cap_q.keep),
       .beat_data_i   (cap_q.data),
       .flush_i       (!cap_q.valid),
+      .forget_i      (1'b0),
       .room_o        (cap_room),
       .op_valid_o    (cap_op_valid),
       .op_write_o    (cap_op_write),
@@ -104,7 +109,9 @@ module yl_rtx_banks
   );
 
   yl_rtx_writer #(
-      .Depth(QueueDepth)
+      .NumSessions(NumSessions),
+      .Depth      (QueueDepth),
+      .Reuse      (1'b1)
   ) u_ing_writer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -116,6 +123,7 @@ module yl_rtx_banks
       .beat_keep_i   (ing_i.keep),
       .beat_data_i   (ing_i.data),
       .flush_i       (1'b0),
+      .forget_i      (cap_pending),
       .room_o        (ing_room),
       .op_valid_o    (ing_op_valid),
       .op_write_o    (ing_op_write),

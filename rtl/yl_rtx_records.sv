@@ -39,7 +39,7 @@ module yl_rtx_records
   localparam int unsigned RamDepth = PerRam * NUM_RECORDS;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned RecordBits = 64;
-  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueueW = $clog2(QueueDepth);
   localparam int unsigned SessionIdxW = (NumSessions > 1) ? $clog2(NumSessions) : 1;
   localparam int unsigned PickW = 3;

@@ -74,6 +74,7 @@ module yl_rtx_timers
   logic     [NumSessions-1:0] open_hit;
   logic     [NumSessions-1:0] ack_hit;
   logic     [NumSessions-1:0] dup_hit;
+  logic     [NumSessions-1:0] wait_hit;
   logic     [NumSessions-1:0] note_hit;
   logic     [NumSessions-1:0] expire;
 
@@ -96,10 +97,7 @@ module yl_rtx_timers
   logic     [NumSessions-1:0] walk_pick;
   logic     [NumSessions-1:0] walk_start;
   logic     [NumSessions-1:0] walk_mask;
-  logic                       walk_stop;
   seq_t                       walk_end_seq_q;
-  logic                       walk_acked;
-  logic                       walk_last;
   tx_desc_t                   desc_q;
 
   function automatic logic [NumSessions-1:0] rr_pick(input logic [NumSessions-1:0] req,
@@ -123,6 +121,8 @@ module yl_rtx_timers
       open_hit[s] = cmd_i.valid && (cmd_i.op == CMD_OPEN) && (cmd_i.session == session_t'(s));
       ack_hit[s] = ack_note_i.valid && ack_note_i.advanced && (ack_note_i.session == session_t'(s));
       dup_hit[s] = ack_note_i.valid && ack_note_i.dup3 && (ack_note_i.session == session_t'(s));
+      wait_hit[s] = ack_note_i.valid && !ack_note_i.advanced && !ack_note_i.dup3 &&
+                    (ack_note_i.session == session_t'(s));
       note_hit[s] = tx_note_i.valid && (tx_note_i.cls == CLS_RTX) &&
                     (tx_note_i.session == session_t'(s));
       expire[s] = run_q[s] && tick_i && (count_q[s] <= time_t'(1));
@@ -170,8 +170,8 @@ module yl_rtx_timers
       end else begin
         in_wait_q[s] <= in_wait;
 
-        // Start TIME_WAIT on entry
-        if (in_wait && !in_wait_q[s]) begin
+        // Start TIME_WAIT on entry or a repeated FIN
+        if (in_wait && (!in_wait_q[s] || wait_hit[s])) begin
           run_q[s]   <= 1'b1;
           wait_q[s]  <= 1'b1;
           probe_q[s] <= 1'b0;
@@ -271,9 +271,9 @@ module yl_rtx_timers
         rto_pend_q[s] <= (rto_pend_q[s] && !(tmr_pick[s] && !limit_pend_q[s])) || rto_fire;
         probe_pend_q[s] <= (probe_pend_q[s] &&
                             !(tmr_pick[s] && !limit_pend_q[s] && !rto_pend_q[s])) || probe_fire;
-        wait_pend_q[s]  <= (wait_pend_q[s] && !(tmr_pick[s] && !limit_pend_q[s] &&
-                                                !rto_pend_q[s] && !probe_pend_q[s])) ||
-                           (expire[s] && wait_q[s] && in_wait);
+        wait_pend_q[s]  <= ((wait_pend_q[s] && !(tmr_pick[s] && !limit_pend_q[s] &&
+                                                 !rto_pend_q[s] && !probe_pend_q[s])) ||
+                            (expire[s] && wait_q[s] && in_wait)) && !wait_hit[s];
         timeout_evt_q[s] <= (timeout_evt_q[s] && !evt_pick[s]) || rto_fire;
         fast_evt_q[s] <= (fast_evt_q[s] && !evt_pick[s]) || (dup_hit[s] && synced);
         back_pend_q[s] <= ((back_pend_q[s] && !walk_start[s]) || (rto_fire && synced)) && synced;
@@ -290,8 +290,11 @@ module yl_rtx_timers
                            ((walk_q != WalkIdle) && (walk_session_q == session_t'(s)));
   end
 
-  // Drain timer expiries, retry limit first
-  assign tmr_pick = rr_pick(rto_pend_q | probe_pend_q | limit_pend_q | wait_pend_q, tmr_ptr_q);
+  // Drain timer expiries, retry limit first. A repeated FIN in this cycle takes back the
+  // TIME_WAIT expiry of its session.
+  assign tmr_pick = rr_pick(
+      rto_pend_q | probe_pend_q | limit_pend_q | (wait_pend_q & ~wait_hit), tmr_ptr_q
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,6 +334,10 @@ module yl_rtx_timers
   assign evt_o = evt_q;
 
   // Walk one session at a time from its head record to its sent index
+  logic walk_stop;
+  logic walk_acked;
+  logic walk_last;
+
   assign walk_mask = back_pend_q | fast_pend_q;
   assign walk_pick = rr_pick(walk_mask, walk_ptr_q);
   assign walk_start = (walk_q == WalkIdle) ? walk_pick : '0;

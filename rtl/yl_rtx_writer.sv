@@ -5,9 +5,11 @@
 module yl_rtx_writer
   import yl_pkg::*;
 #(
-    parameter  int unsigned Depth  = 8,
-    localparam int unsigned IndexW = $clog2(Depth),
-    localparam int unsigned CountW = IndexW + 3
+    parameter  int unsigned NumSessions = NUM_SESSIONS,
+    parameter  int unsigned Depth       = 8,
+    parameter  bit          Reuse       = 1'b0,
+    localparam int unsigned IndexW      = $clog2(Depth),
+    localparam int unsigned CountW      = IndexW + 3
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -19,6 +21,7 @@ module yl_rtx_writer
     input  logic     [              7:0] beat_keep_i,
     input  logic     [             63:0] beat_data_i,
     input  logic                         flush_i,
+    input  logic                         forget_i,
     output logic                         room_o,
     output logic                         op_valid_o,
     output logic                         op_write_o,
@@ -33,12 +36,18 @@ module yl_rtx_writer
 );
 
   localparam int unsigned MaxPush = 3;
+  localparam int unsigned Copies = 4;
+  localparam int unsigned CopyW = $clog2(Copies);
 
   // Held line
   logic     [  LINE_BYTES-1:0] buf_mask_q;
   logic     [  LINE_BYTES-1:0] buf_mask_d;
   logic                        buf_merge_q;
   logic                        buf_merge_d;
+  logic                        buf_reuse_q;
+  logic                        buf_reuse_d;
+  logic     [       CopyW-1:0] buf_source_q;
+  logic     [       CopyW-1:0] buf_source_d;
   logic     [      LINE_W-1:0] buf_line_q;
   logic     [      LINE_W-1:0] buf_line_d;
   session_t                    buf_session_q;
@@ -47,12 +56,16 @@ module yl_rtx_writer
   logic     [ LINE_DATA_W-1:0] buf_data_d;
 
   // Operation queue
-  logic                        fifo_write_q  [  Depth];
-  logic                        fifo_merge_q  [  Depth];
-  session_t                    fifo_session_q[  Depth];
-  logic     [      LINE_W-1:0] fifo_line_q   [  Depth];
-  logic     [  LINE_BYTES-1:0] fifo_mask_q   [  Depth];
-  logic     [ LINE_DATA_W-1:0] fifo_data_q   [  Depth];
+  logic                        fifo_write_q  [      Depth];
+  logic                        fifo_merge_q  [      Depth];
+  session_t                    fifo_session_q[      Depth];
+  logic     [      LINE_W-1:0] fifo_line_q   [      Depth];
+  logic     [  LINE_BYTES-1:0] fifo_mask_q   [      Depth];
+  logic     [ LINE_DATA_W-1:0] fifo_data_q   [      Depth];
+  logic                        fifo_reuse_q  [      Depth];
+  logic     [       CopyW-1:0] fifo_source_q [      Depth];
+  logic                        fifo_keep_q   [      Depth];
+  logic     [       CopyW-1:0] fifo_copy_q   [      Depth];
   logic     [      CountW-1:0] wr_count_q;
   logic     [      CountW-1:0] wr_count_d;
   logic     [      CountW-1:0] rd_count_q;
@@ -62,6 +75,16 @@ module yl_rtx_writer
   logic                        old_wait_q;
   logic                        old_ok_q;
   logic     [ LINE_DATA_W-1:0] old_q;
+  logic     [ LINE_DATA_W-1:0] old_line;
+
+  // Copies of the last line of recent streams, and the copy each session can start from
+  logic     [ LINE_DATA_W-1:0] copy_q        [     Copies];
+  logic     [       CopyW-1:0] copy_next_q;
+  logic                        copy_take;
+  logic                        tag_valid_q   [NumSessions];
+  logic     [      LINE_W-1:0] tag_line_q    [NumSessions];
+  logic     [       CopyW-1:0] tag_copy_q    [NumSessions];
+  logic                        reuse;
 
   // Beat spread over its two lines
   logic     [             3:0] shift;
@@ -82,16 +105,20 @@ module yl_rtx_writer
   logic     [  LINE_BYTES-1:0] a_mask;
   logic     [ LINE_DATA_W-1:0] a_data;
   logic                        a_merge;
+  logic                        a_reuse;
+  logic     [       CopyW-1:0] a_source;
   logic                        a_done;
 
   // Pushes of this cycle, in order
-  logic                        push_valid    [MaxPush];
-  logic                        push_write    [MaxPush];
-  logic                        push_merge    [MaxPush];
-  logic     [      LINE_W-1:0] push_line     [MaxPush];
-  logic     [  LINE_BYTES-1:0] push_mask     [MaxPush];
-  logic     [ LINE_DATA_W-1:0] push_data     [MaxPush];
-  logic     [      IndexW-1:0] push_index    [MaxPush];
+  logic                        push_valid    [    MaxPush];
+  logic                        push_write    [    MaxPush];
+  logic                        push_merge    [    MaxPush];
+  logic     [      LINE_W-1:0] push_line     [    MaxPush];
+  logic     [  LINE_BYTES-1:0] push_mask     [    MaxPush];
+  logic     [ LINE_DATA_W-1:0] push_data     [    MaxPush];
+  logic                        push_reuse    [    MaxPush];
+  logic     [       CopyW-1:0] push_source   [    MaxPush];
+  logic     [      IndexW-1:0] push_index    [    MaxPush];
   logic     [             1:0] push_count;
   session_t                    push_session;
 
@@ -121,6 +148,12 @@ module yl_rtx_writer
   assign merge_b = start && (low_mask == '0) && !high_mask[0];
   assign a_mask = (held ? buf_mask_q : '0) | low_mask;
   assign a_merge = (held && buf_merge_q) || merge_a;
+  assign a_reuse = held ? buf_reuse_q : reuse;
+  assign a_source = held ? buf_source_q : tag_copy_q[beat_session_i];
+
+  // Take the old line from a copy when the previous stream of the session ended in it
+  assign reuse = Reuse && merge_a && tag_valid_q[beat_session_i] &&
+                 (tag_line_q[beat_session_i] == line_a);
   assign a_done = beat_valid_i && (a_mask != '0) && ((high_mask != '0) || low_mask[LINE_BYTES-1]);
 
   always_comb begin
@@ -133,25 +166,29 @@ module yl_rtx_writer
   always_comb begin
     buf_mask_d    = buf_mask_q;
     buf_merge_d   = buf_merge_q;
+    buf_reuse_d   = buf_reuse_q;
+    buf_source_d  = buf_source_q;
     buf_line_d    = buf_line_q;
     buf_session_d = buf_session_q;
     buf_data_d    = buf_data_q;
     push_session  = beat_valid_i ? beat_session_i : buf_session_q;
 
     for (int p = 0; p < MaxPush; p++) begin
-      push_valid[p] = 1'b0;
-      push_write[p] = 1'b1;
-      push_merge[p] = 1'b0;
-      push_line[p]  = line_a;
-      push_mask[p]  = a_mask;
-      push_data[p]  = a_data;
+      push_valid[p]  = 1'b0;
+      push_write[p]  = 1'b1;
+      push_merge[p]  = 1'b0;
+      push_line[p]   = line_a;
+      push_mask[p]   = a_mask;
+      push_data[p]   = a_data;
+      push_reuse[p]  = a_reuse;
+      push_source[p] = a_source;
     end
 
     if (beat_valid_i) begin
       buf_session_d = beat_session_i;
 
       // Read the line in front of a mid-line start
-      push_valid[0] = merge_a || merge_b;
+      push_valid[0] = (merge_a || merge_b) && !reuse;
       push_write[0] = 1'b0;
       push_line[0]  = merge_a ? line_a : line_b;
 
@@ -162,31 +199,41 @@ module yl_rtx_writer
       if (high_mask != '0) begin
         buf_mask_d  = {8'd0, high_mask};
         buf_merge_d = merge_b;
+        buf_reuse_d = 1'b0;
         buf_line_d  = line_b;
         buf_data_d  = high_data;
       end else if (low_mask[LINE_BYTES-1]) begin
         buf_mask_d  = '0;
         buf_merge_d = 1'b0;
+        buf_reuse_d = 1'b0;
         buf_line_d  = line_b;
       end else begin
-        buf_mask_d  = a_mask;
-        buf_merge_d = a_merge;
-        buf_line_d  = line_a;
-        buf_data_d  = a_data;
+        buf_mask_d   = a_mask;
+        buf_merge_d  = a_merge;
+        buf_reuse_d  = a_reuse;
+        buf_source_d = a_source;
+        buf_line_d   = line_a;
+        buf_data_d   = a_data;
       end
     end
 
     // Write the last partial line whole
     if ((beat_valid_i && beat_last_i) || (!beat_valid_i && flush_i)) begin
-      push_valid[2] = buf_mask_d != '0;
-      push_merge[2] = buf_merge_d;
-      push_line[2]  = buf_line_d;
-      push_mask[2]  = buf_mask_d;
-      push_data[2]  = buf_data_d;
-      buf_mask_d    = '0;
-      buf_merge_d   = 1'b0;
+      push_valid[2]  = buf_mask_d != '0;
+      push_merge[2]  = buf_merge_d;
+      push_reuse[2]  = buf_reuse_d;
+      push_source[2] = buf_source_d;
+      push_line[2]   = buf_line_d;
+      push_mask[2]   = buf_mask_d;
+      push_data[2]   = buf_data_d;
+      buf_mask_d     = '0;
+      buf_merge_d    = 1'b0;
+      buf_reuse_d    = 1'b0;
     end
   end
+
+  // Keep a copy of the last partial line of every stream
+  assign copy_take = Reuse && push_valid[2] && beat_valid_i;
 
   // Pack the pushes behind the tail
   always_comb begin
@@ -205,16 +252,18 @@ module yl_rtx_writer
   assign wr_count_d = wr_count_q + CountW'(push_count);
 
   // Hold a merge write until the old line is in
-  assign head_blocked = fifo_write_q[head] && fifo_merge_q[head] && !old_ok_q;
+  assign head_blocked = fifo_write_q[head] && fifo_merge_q[head] && !fifo_reuse_q[head] && !old_ok_q;
   assign op_valid_o = (used != '0) && !head_blocked;
   assign op_write_o = fifo_write_q[head];
   assign op_session_o = fifo_session_q[head];
   assign op_line_o = fifo_line_q[head];
   assign pop = op_valid_o && op_ready_i;
 
+  assign old_line = fifo_reuse_q[head] ? copy_q[fifo_source_q[head]] : old_q;
+
   always_comb begin
     for (int b = 0; b < LINE_BYTES; b++) begin
-      op_data_o[b*8+:8] = (fifo_merge_q[head] && !fifo_mask_q[head][b]) ? old_q[b*8+:8]
+      op_data_o[b*8+:8] = (fifo_merge_q[head] && !fifo_mask_q[head][b]) ? old_line[b*8+:8]
                                                                        : fifo_data_q[head][b*8+:8];
     end
   end
@@ -230,29 +279,54 @@ module yl_rtx_writer
       rd_count_q  <= '0;
       buf_mask_q  <= '0;
       buf_merge_q <= 1'b0;
+      buf_reuse_q <= 1'b0;
       old_wait_q  <= 1'b0;
       old_ok_q    <= 1'b0;
+      copy_next_q <= '0;
+      for (int s = 0; s < NumSessions; s++) begin
+        tag_valid_q[s] <= 1'b0;
+      end
     end else begin
       wr_count_q  <= wr_count_d;
       rd_count_q  <= rd_count_q + CountW'(pop);
       buf_mask_q  <= buf_mask_d;
       buf_merge_q <= buf_merge_d;
+      buf_reuse_q <= buf_reuse_d;
       old_wait_q  <= pop && !op_write_o;
       if (old_wait_q) begin
         old_ok_q <= 1'b1;
-      end else if (pop && op_write_o && fifo_merge_q[head]) begin
+      end else if (pop && op_write_o && fifo_merge_q[head] && !fifo_reuse_q[head]) begin
         old_ok_q <= 1'b0;
+      end
+
+      // Point the session at its new copy, and drop the session that held that copy before
+      copy_next_q <= copy_next_q + CopyW'(copy_take);
+      for (int s = 0; s < NumSessions; s++) begin
+        if (forget_i || (copy_take && (tag_copy_q[s] == copy_next_q))) begin
+          tag_valid_q[s] <= 1'b0;
+        end
+      end
+      if (beat_valid_i && beat_last_i) begin
+        tag_valid_q[beat_session_i] <= copy_take && !forget_i;
       end
     end
   end
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
+    buf_source_q  <= buf_source_d;
     buf_line_q    <= buf_line_d;
     buf_session_q <= buf_session_d;
     buf_data_q    <= buf_data_d;
     if (old_wait_q) begin
       old_q <= old_data_i;
+    end
+    if (pop && fifo_keep_q[head]) begin
+      copy_q[fifo_copy_q[head]] <= op_data_o;
+    end
+    if (copy_take) begin
+      tag_line_q[beat_session_i] <= buf_line_d;
+      tag_copy_q[beat_session_i] <= copy_next_q;
     end
     for (int p = 0; p < MaxPush; p++) begin
       if (push_valid[p]) begin
@@ -262,9 +336,31 @@ module yl_rtx_writer
         fifo_line_q[push_index[p]]    <= push_line[p];
         fifo_mask_q[push_index[p]]    <= push_mask[p];
         fifo_data_q[push_index[p]]    <= push_data[p];
+        fifo_reuse_q[push_index[p]]   <= push_merge[p] && push_reuse[p];
+        fifo_source_q[push_index[p]]  <= push_source[p];
+        fifo_keep_q[push_index[p]]    <= (p == 2) && copy_take;
+        fifo_copy_q[push_index[p]]    <= copy_next_q;
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // Line held by each copy
+  session_t              copy_session_q[Copies];
+  logic     [LINE_W-1:0] copy_line_q   [Copies];
+
+  always_ff @(posedge clk_i) begin
+    if (pop && fifo_keep_q[head]) begin
+      copy_session_q[fifo_copy_q[head]] <= op_session_o;
+      copy_line_q[fifo_copy_q[head]]    <= op_line_o;
+    end
+  end
+
+  `YL_ASSERT(
+      a_copy_matches,
+      (pop && op_write_o && fifo_merge_q[head] && fifo_reuse_q[head]) |-> ((copy_session_q[fifo_source_q[head]] == op_session_o) && (copy_line_q[fifo_source_q[head]] == op_line_o)),
+      clk_i, rst_ni)
+`endif
 
   `YL_ASSERT(a_no_overflow, (beat_valid_i || flush_i) |-> room_o, clk_i, rst_ni)
   `YL_ASSERT(a_keep_nonzero, beat_valid_i |-> (beat_keep_i != '0), clk_i, rst_ni)

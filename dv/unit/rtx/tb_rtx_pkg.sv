@@ -228,6 +228,8 @@ package tb_rtx_pkg;
     bit               rd_check            [  LINE_BYTES];
     int               rd_session;
     int unsigned      rd_line;
+    int               load_session;
+    int unsigned      load_pos;
 
     // Timers and the retransmit port
     bit               timers_on;
@@ -253,6 +255,7 @@ package tb_rtx_pkg;
     int               walks_due           [NUM_SESSIONS];
     bit               ack_advanced        [NUM_SESSIONS];
     bit               dup_now             [NUM_SESSIONS];
+    bit               wait_now            [NUM_SESSIONS];
     tx_desc_t         rtx_offer_prev;
     bit               rtx_offer_seen;
     int               rtx_session;
@@ -270,6 +273,7 @@ package tb_rtx_pkg;
     int               note_session        [           $];
     seq_t             note_value          [           $];
     bit               note_dup            [           $];
+    bit               note_wait           [           $];
     bit               ack_random;
     int unsigned      ack_rate;
     bit               open_random;
@@ -299,6 +303,8 @@ package tb_rtx_pkg;
       rd_wait = 0;
       rd_is_tx = 0;
       rd_stall_max = 0;
+      load_session = -1;
+      load_pos = 0;
       cap_gap = 0;
       opened_session = -1;
       for (int s = 0; s < NUM_SESSIONS; s++) begin
@@ -325,6 +331,7 @@ package tb_rtx_pkg;
         walks_due[s] = 0;
         ack_advanced[s] = 0;
         dup_now[s] = 0;
+        wait_now[s] = 0;
       end
       last_commit_session = -1;
       ing_random = 0;
@@ -581,7 +588,11 @@ package tb_rtx_pkg;
           timer_clear(s);
           continue;
         end
-        if (in_wait && !t_in_wait[s]) begin
+        // A repeated FIN withdraws an expiry of its own cycle or the cycle before
+        if (in_wait && wait_now[s] && exp_tmr[s][TMR_TIME_WAIT] >= now - 1) begin
+          exp_tmr[s][TMR_TIME_WAIT] = -1;
+        end
+        if (in_wait && (!t_in_wait[s] || wait_now[s])) begin
           t_run[s]   = 1;
           t_wait[s]  = 1;
           t_probe[s] = 0;
@@ -648,6 +659,7 @@ package tb_rtx_pkg;
         end
         ack_advanced[s] = 0;
         dup_now[s] = 0;
+        wait_now[s] = 0;
       end
     endfunction
 
@@ -1050,6 +1062,16 @@ package tb_rtx_pkg;
         expect_line(tx_session, offset[11:4], tx_rec);
         rd_sent  = 1;
         rd_is_tx = 1;
+      end else if (load_session >= 0 && now % 2 == 0 && model.nxt[load_session] != model.una[load_session]) begin
+        // Read the sent bytes one line every other cycle, as a frame's payload would
+        seq_t offset;
+        offset = model.una[load_session] +
+            seq_t'(load_pos % int'(model.nxt[load_session] - model.una[load_session]));
+        load_pos += LINE_BYTES;
+        vif.bank_rd_valid = 1'b1;
+        vif.bank_rd = '{session: session_t'(load_session), line: offset[11:4]};
+        expect_line(load_session, offset[11:4], null);
+        rd_sent = 1;
       end else if (rtx_random && rng.chance(60)) begin
         int s;
         tb_record pick;
@@ -1061,6 +1083,8 @@ package tb_rtx_pkg;
             pick = model.recs[s][i];
           end
         end
+        // Leave a fresh speculative record alone until its capture lines are in the bank
+        if (s == last_cap_session && now - spec_commit_at < 8) pick = null;
         if (pick != null) begin
           seq_t offset;
           offset = pick.seq + seq_t'(rng.below(pick.len));
@@ -1105,12 +1129,22 @@ package tb_rtx_pkg;
       note_session.push_back(s);
       note_value.push_back(value);
       note_dup.push_back(1'b0);
+      note_wait.push_back(1'b0);
     endfunction
 
     function void dup_ack(int s);
       note_session.push_back(s);
       note_value.push_back(model.una[s]);
       note_dup.push_back(1'b1);
+      note_wait.push_back(1'b0);
+    endfunction
+
+    // A repeated FIN in TIME_WAIT, neither bit of the note set
+    function void fin_again(int s);
+      note_session.push_back(s);
+      note_value.push_back(model.una[s]);
+      note_dup.push_back(1'b0);
+      note_wait.push_back(1'b1);
     endfunction
 
     function void drive_ack();
@@ -1118,9 +1152,16 @@ package tb_rtx_pkg;
         int   s;
         seq_t value;
         bit   dup;
+        bit   again;
         s = note_session.pop_front();
         value = note_value.pop_front();
         dup = note_dup.pop_front();
+        again = note_wait.pop_front();
+        if (again) begin
+          wait_now[s] = 1;
+          vif.ack_note = '{valid: 1'b1, session: session_t'(s), advanced: 1'b0, dup3: 1'b0};
+          return;
+        end
         if (!dup) begin
           model.ack(s, value, now);
           ack_advanced[s] = 1;
@@ -1454,6 +1495,56 @@ package tb_rtx_pkg;
       drain();
     endtask
 
+    // Ingress to one session while its bank is read every other cycle
+    task automatic test_read_load(int unsigned rounds);
+      int s;
+      longint cycles;
+      longint total_beats;
+      longint total_cycles;
+      longint reads_before;
+      s = 7;
+      total_beats = 0;
+      total_cycles = 0;
+      ing_bubble = 0;
+      for (int unsigned round = 0; round < rounds; round++) begin
+        // Send three segments so that the session has lines to read
+        ing_job_session = '{s, s, s};
+        ing_job_len = '{rng.range(200, 600), rng.range(200, 600), rng.range(1, 100)};
+        drain();
+
+        // Queue runs of one-beat packets between longer ones
+        tx_auto = 0;
+        load_session = s;
+        load_pos = rng.below(64) * LINE_BYTES;
+        for (int i = 0; i < 20; i++) begin
+          ing_job_session.push_back(s);
+          ing_job_len.push_back(((i / 6) % 2 == 0) ? rng.range(1, 8) : rng.range(9, 120));
+        end
+        ing_beats = 0;
+        ing_first_cycle = -1;
+        reads_before = rd_count;
+        wait_for("packets under read load", 10000);
+        load_session = -1;
+        cycles = ing_last_cycle - ing_first_cycle + 1;
+        total_beats += ing_beats;
+        total_cycles += cycles;
+        $display("[%0t] round %0d: %0d beats in %0d cycles, %0d reads of the same bank", $time,
+                 round, ing_beats, cycles, rd_count - reads_before);
+
+        // Send the packets, then acknowledge everything
+        tx_auto = 1;
+        drain();
+        cycle();
+        ack_to(s, model.nxt[s]);
+        run_for(300);
+        check_settled(s);
+      end
+      $display("measure ingress_beats_per_cycle_read_load %0.3f beats %0d cycles %0d",
+               real'(total_beats) / real'(total_cycles), total_beats, total_cycles);
+      if (total_beats != total_cycles) fail("ingress fell below one beat a cycle under read load");
+      ack_all_and_settle();
+    endtask
+
     // Cycles from each event to the published outputs, on an idle unit
     task automatic test_latency();
       int s;
@@ -1686,6 +1777,12 @@ package tb_rtx_pkg;
       $display("[%0t] TIME_WAIT ended after %0d ticks", $time, at_tick - last_tick);
       model.state[s] = TCP_CLOSED;
 
+      // Restart TIME_WAIT on a repeated FIN, mid-way and beside the expiry
+      s = 11;
+      for (int offset = -1; offset <= 1; offset++) begin
+        test_wait_restart(s, offset);
+      end
+
       // A window too small for the next segment is probed with backoff until it opens
       s = 14;
       model.wnd[s] = 32'd10;
@@ -1727,6 +1824,34 @@ package tb_rtx_pkg;
       $display("[%0t] SYN_SENT expiry raised TMR_RTO only", $time);
       drain();
       ack_all_and_settle();
+    endtask
+
+    // Repeated FIN two ticks before the expiry (offset -1), in its cycle (0) or a cycle later (1)
+    task automatic test_wait_restart(int s, int offset);
+      longint at_tick;
+      longint restart_tick;
+      model.state[s] = TCP_TIME_WAIT;
+      cycle();
+      if (offset < 0) begin
+        while (t_count[s] > 2) cycle();
+        fin_again(s);
+      end else begin
+        while (!(t_wait[s] && t_count[s] <= 1 && (now + 1) % tick_period == 0)) cycle();
+        if (offset == 0) fin_again(s);
+        cycle();
+        if (offset == 1) fin_again(s);
+      end
+      cycle();
+      restart_tick = ticks;
+      if (!t_wait[s] || t_count[s] != vif.cfg.time_wait) fail("reference did not restart");
+      wait_tmr(s, TMR_TIME_WAIT, 1000, at_tick);
+      $display("[%0t] repeated FIN at offset %0d: TIME_WAIT ended %0d ticks after the restart",
+               $time, offset, at_tick - restart_tick);
+      if (at_tick - restart_tick < vif.cfg.time_wait ||
+          at_tick - restart_tick > vif.cfg.time_wait + 1)
+        fail($sformatf("TIME_WAIT ended %0d ticks after the restart", at_tick - restart_tick));
+      model.state[s] = TCP_CLOSED;
+      run_for(20);
     endtask
 
     // Wait for the retransmissions of one session to end
@@ -1883,6 +2008,7 @@ package tb_rtx_pkg;
           dup_random  = 1;
           test_random(0);
         end
+        "read_load":   test_read_load(12);
         "throughput": begin
           test_throughput(1460, 64);
           test_throughput(64, 256);
