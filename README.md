@@ -123,8 +123,8 @@ make lint elab test mutants
 | last FCS byte of an ACK to the updated window in the scheduler's request register | at most 6 cycles | 5 to 6 cycles | `make test` (`top/ack_latency`) |
 | minimum-size frames received back to back | line rate | one frame every 10.5 cycles, none lost | `make test` (`top/rx_b2b`) |
 | idle beyond the gap between back-to-back transmitted frames | none | 0 lanes over 118 gaps | `make test` (`top/tx_b2b`) |
-| order packets taken, one session back to back | one beat a cycle | 1.000 at the ingress alone, ORDER_SAME at the top | `make test` (`unit/host/ingress_rate`, `top/order_throughput_same_session`) |
-| order packets taken, sessions alternating | one beat a cycle | ORDER_ALT at the top | `make test` (`top/order_throughput_alternating`) |
+| order packets taken, one session back to back | one beat a cycle | 1.000 at the ingress alone and at the top (495 beats in 495 cycles) | `make test` (`unit/host/ingress_rate`, `top/order_throughput_same_session`) |
+| order packets taken, sessions alternating | one beat a cycle | 1.000 at the top (1682 beats in 1682 cycles) | `make test` (`top/order_throughput_alternating`) |
 | receive latency, last FCS byte to the parser | at most 3 cycles | 3 cycles | `make test` (`unit/mac`) |
 | `yl_rx_parse` alone at 425 MHz after global placement | no negative slack | setup +265 ps (WC) | `make unit_place UNIT=yl_rx_parse` |
 | `yl_tcp_state` alone at 425 MHz after global placement | no negative slack | TCP_PLACE | `make unit_place UNIT=yl_tcp_state` |
@@ -139,7 +139,10 @@ routed slack will be lower. `make pnr` does not exist yet.
 
 Each line is a failing case, a missed target or a feature not yet built.
 
-- ORDER_ISSUE
+- The new unit test `unit/rtx/read_load` fails (listed in
+  `dv/known_failures.txt`): while the session's own bank is read for a
+  transmit in every other cycle, runs of short orders are taken at 0.966
+  beats a cycle, because a line shared by two packets is written twice.
 - The probe timer does not start after an ARM refused for window. The
   specification asks for it (`doc/tcp.rst`, probe timer) so that a window
   that cannot take a template is probed.
