@@ -115,32 +115,33 @@ layout.
 Results
 -------
 
-The figures below are from a run of ``make synth`` (34 minutes) on the RTL of
-that time, in which the speculative path was not yet built. The design has no wire load model
-before placement, so routed slack will be lower.
+The figures below are from one run of ``make synth`` on the RTL with the
+speculative path, before the line copies of the ingress writer and the RST
+answer of SYN_SENT were added. The design has no wire load model before
+placement, so routed slack will be lower.
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
      - Value
-   * - cells (including 43 macros)
-     - 333,586
+   * - cells (including 45 macros)
+     - 428,646
    * - flip-flops
-     - 39,426
+     - 49,057
    * - area
-     - 91,403 µm² (16 % sequential)
+     - 106,292 µm²
    * - worst setup slack, WC / BC
-     - +275.3 ps / +1347.7 ps
+     - +79.7 ps / +1009.0 ps
    * - worst hold slack, WC / BC
-     - −18.9 ps / −10.0 ps (81 endpoints each)
+     - −18.9 ps (81 endpoints) / −10.0 ps (209 endpoints)
 
-Setup is met at both corners. The deepest paths, about 40 to 49 cells, run
-from ``u_rx_parse`` (``rx_evt_valid_o``) and ``u_tx_sched`` (``tx_note_o``)
-into the per-session registers of ``u_tcp_state``. In those paths a
-session-indexed read of ``avail_q`` and ``snd_nxt_q``, the sequence compares
-of ``yl_tcp_event`` and a four-operand window sum feed the 32-way write mux in
-one cycle.
+Setup is met at both corners. The worst path runs from ``strat_field_i``
+through the bind's fixup sum into ``u_spec_tx.u_late.fix_q`` (37 cells), as
+the strategy input drives that logic in its arrival cycle. The deepest paths,
+38 to 44 cells with +340 ps or more, run from ``u_tx_sched`` (``tx_note_o``)
+and ``u_tcp_state``'s own compare stage into the per-session registers of
+``u_tcp_state``, and from the arm check of ``u_spec_tx.u_arm``.
 
 Hold fails only where an input port drives a flop directly (for example
 ``xgmii_rxd_i`` into ``u_mac_rx``, ``strat_op_i`` into ``u_spec_tx`` and

@@ -127,13 +127,16 @@ make lint elab test mutants
 | order packets taken, sessions alternating | one beat a cycle | 1.000 at the top (1682 beats in 1682 cycles) | `make test` (`top/order_throughput_alternating`) |
 | receive latency, last FCS byte to the parser | at most 3 cycles | 3 cycles | `make test` (`unit/mac`) |
 | `yl_rx_parse` alone at 425 MHz after global placement | no negative slack | setup +265 ps (WC) | `make unit_place UNIT=yl_rx_parse` |
-| `yl_tcp_state` alone at 425 MHz after global placement | no negative slack | TCP_PLACE | `make unit_place UNIT=yl_tcp_state` |
-| clock, 425 MHz (2.353 ns) at the slow corner, before placement | no negative slack | SYNTH_SLACK | `make synth` |
-| size | | SYNTH_SIZE | `make synth` |
+| `yl_tcp_state` alone at 425 MHz after global placement | no negative slack | not reached: +248 ps at floorplan (before placement, on the RTL before the SYN_SENT answer); global placement of its 109,000 cells did not finish | `make unit_place UNIT=yl_tcp_state` |
+| clock, 425 MHz (2.353 ns) at the slow corner, before placement | no negative slack | setup +79.7 ps (WC, `strat_field_i` to the fixup register), +1009 ps (BC); hold -18.9 ps (WC) and -10.0 ps (BC) on input-to-flop paths | `make synth` |
+| size | | 428,646 cells, 49,057 flip-flops, 45 memory macros, 106,292 um2 | `make synth` |
 | line and branch coverage of the RTL | 90% each | 99.1% of lines and 98.7% of branches over the 101 tests that passed in one run in mid-development; 3 cover points of the test plan missed | `make coverage` |
 
 Synthesis timed data pins only, before placement and without wire load, so
-routed slack will be lower. `make pnr` does not exist yet.
+routed slack will be lower. It ran on the RTL before the ingress line copies
+and the SYN_SENT answer RST were added (`doc/synthesis.rst`). The deepest
+paths, 38 to 44 cells with +340 ps, run from the send note and the compare
+stage into the per-session registers of `yl_tcp_state`. `make pnr` does not exist yet.
 
 ## Known issues
 
@@ -154,9 +157,14 @@ Each line is a failing case, a missed target or a feature not yet built.
   (`tx TCP checksum 0x0000`, `event merged <code>`, `tx data resent` in a
   passing test) were not hit, and it has not been run on the final RTL. The
   target is not in CI.
-- `make pnr` does not exist. TCP_PLACE_ISSUE
-- Hold fails before placement on input-to-flop paths with a minimum input
-  delay of 0 (HOLD_FIG).
+- `make pnr` does not exist. The unit placement of `yl_tcp_state` did not
+  reach a timing result in two attempts: the first stopped at IO placement
+  because its 15,000 pins did not fit the die, and global placement of the
+  second did not finish in the time available. The best figure is +248 ps
+  worst setup slack at floorplan, before placement.
+- Hold fails before placement by up to 18.9 ps on 81 (WC) and 10.0 ps on
+  209 (BC) input-to-flop paths with a minimum input delay of 0, which the
+  layout flow's hold repair must fix.
 - Mutant row 39 in `yl_spec_late` survives: its out-of-range loop write is
   dropped by the language, and eqy on the Yosys model does not prove it, so
   the rows of `yl_spec_late` are not in `make mutants`. Mutant 30 is proved
