@@ -188,9 +188,17 @@ figure includes a full port budget that the top does not spend.
      - +265.3 ps
      - ``match_en_i`` through the lookup (any session matched) and the early
        header decision into the header flags of the event queue
+   * - ``yl_tcp_state``
+     - not placed
+     - +248 ps at floorplan
+     - ``rx_evt_i`` through the selection for a late event and the
+       session-indexed read, one subtract, into ``check_q``
 
 The run has no hold repair, clock tree or routing, and it takes about half
-an hour, most of it in timing-driven global placement. In the same run the
+an hour, most of it in timing-driven global placement. ``yl_tcp_state`` has
+about 15,000 pins and 109,000 cells. Its die is sized for the pins at 10 %
+utilization, and its global placement did not finish in the time available,
+so its figure is the floorplan estimate, before placement. In the same run the
 lookup cycle, which combines the six registered tuple vectors and picks the
 session, has +620 ps of slack to ``rx_hint_o`` and +998 ps to the registered
 session, and the event register has +345 ps.
