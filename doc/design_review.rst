@@ -151,7 +151,8 @@ README.
      - The probe timer runs whenever nothing is outstanding and the next
        segment, or a template refused for window, does not fit.
      - ``unit/rtx`` timers_random for the segment case. The template case
-       is open (speculative path not built)
+       is open (the probe timer does not yet start on an ARM refused for
+       window)
    * - R-4
      - A bind refused as too late lets the frame go out with a placeholder
        price or quantity.
