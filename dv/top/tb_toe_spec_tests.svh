@@ -1151,11 +1151,124 @@ task automatic spec_template_write_while_armed();
   env.close_counters(counters);
 endtask
 
+// Kinds of disturbance on the armed session in spec_random
+typedef enum int unsigned {
+  SPEC_UPSET_NONE,
+  SPEC_UPSET_RST_ARMED,
+  SPEC_UPSET_ABORT_ARMED,
+  SPEC_UPSET_CLOSE_ARMED,
+  SPEC_UPSET_RST_ON_WIRE,
+  SPEC_UPSET_RST_AT_COMMIT,
+  SPEC_UPSET_ORDER_ARMED
+} spec_upset_e;
+
+function spec_upset_e spec_pick_upset();
+  int unsigned draw;
+  draw = $urandom_range(99);
+  if (draw < 3) return SPEC_UPSET_RST_ARMED;
+  if (draw < 6) return SPEC_UPSET_ABORT_ARMED;
+  if (draw < 9) return SPEC_UPSET_CLOSE_ARMED;
+  if (draw < 12) return SPEC_UPSET_RST_ON_WIRE;
+  if (draw < 16) return SPEC_UPSET_RST_AT_COMMIT;
+  if (draw < 20) return SPEC_UPSET_ORDER_ARMED;
+  return SPEC_UPSET_NONE;
+endfunction
+
+function string spec_upset_name(spec_upset_e upset);
+  case (upset)
+    SPEC_UPSET_RST_ARMED:     return "spec random RST while armed";
+    SPEC_UPSET_ABORT_ARMED:   return "spec random ABORT while armed";
+    SPEC_UPSET_CLOSE_ARMED:   return "spec random CLOSE while armed";
+    SPEC_UPSET_RST_ON_WIRE:   return "spec random RST on the wire";
+    SPEC_UPSET_RST_AT_COMMIT: return "spec random RST at the commit point";
+    SPEC_UPSET_ORDER_ARMED:   return "spec random order queued while armed";
+    default:                  return "spec random undisturbed";
+  endcase
+endfunction
+
+// Background traffic of spec_random, members because tasks may not write ref arguments after a delay
+bit spec_random_stop;
+bit spec_random_running;
+
+task automatic spec_random_background(int unsigned others[$]);
+  spec_random_stop = 0;
+  spec_random_running = 1;
+  fork
+    begin
+      spec_background(others, spec_random_stop);
+      spec_random_running = 0;
+    end
+  join_none
+endtask
+
+// Pause the background traffic, reopen the session and resume
+task automatic spec_random_reopen(toe_session s, int unsigned others[$]);
+  spec_random_stop = 1;
+  while (spec_random_running) @(posedge env.misc.clk);
+  spec_reopen(s);
+  spec_random_background(others);
+endtask
+
+// Wait until nothing of the session is in flight, so no frame races the kill
+task automatic spec_random_settle(toe_session s, output bit settled);
+  longint start;
+  start = now_cycle();
+  settled = 0;
+  while (!spec_random_session_quiet(s)) begin
+    @(posedge env.misc.clk);
+    if (now_cycle() - start > 5000) return;
+  end
+  settled = 1;
+endtask
+
+function bit spec_random_session_quiet(toe_session s);
+  if (env.rx.pending.num() != 0 || env.rx.lanes.size() != 0) return 0;
+  foreach (env.expected_payload[i]) if (env.expected_payload[i].session == s.index) return 0;
+  return s.owed.size() == 0 && s.peer_outbox.size() == 0 && s.ack_due < 0 && s.queued_bytes == 0 &&
+         s.ack_valid && s.last_ack == s.rcv_nxt && s.snd_una == s.snd_nxt && s.next_unsent == s.segments.size();
+endfunction
+
+// Kill or CLOSE of the armed frame, then a COMMIT that must be refused
+task automatic spec_random_kill_armed(toe_session s, spec_upset_e upset, int unsigned others[$]);
+  yl_strat_request commit;
+  case (upset)
+    SPEC_UPSET_RST_ARMED: begin
+      spec_peer_rst(s);
+      while (s.state != TCP_CLOSED) @(posedge env.misc.clk);
+      env.wait_cycles(2);
+    end
+    SPEC_UPSET_ABORT_ARMED: env.abort_session(s);
+    default: env.close_session(s);
+  endcase
+  while (env.disarm_expects.size() != 0) @(posedge env.misc.clk);
+  commit = env.strat_send(STRAT_COMMIT, s.index);
+  env.strat_wait(commit);
+  env.hit(spec_upset_name(upset));
+  spec_random_reopen(s, others);
+endtask
+
+// Check that every disturbance was reached at least once
+function void spec_random_required();
+  string name;
+  for (int kind = SPEC_UPSET_RST_ARMED; kind <= SPEC_UPSET_ORDER_ARMED; kind++) begin
+    name = spec_upset_name(spec_upset_e'(kind));
+    if (!env.cover_hits.exists(name)) env.error($sformatf("required case never reached: %s", name));
+  end
+  name = $sformatf("order dropped %0d", ODROP_SPEC);
+  if (!env.cover_hits.exists(name)) env.error("required case never reached: order dropped as ODROP_SPEC");
+  else env.cover_hits["spec random order dropped as ODROP_SPEC"] = env.cover_hits[name];
+  if (!env.cover_hits.exists("spec kill while SPEC_ARMED"))
+    env.error("required case never reached: spec kill while SPEC_ARMED");
+  if (!env.cover_hits.exists("spec kill while SPEC_ON_WIRE"))
+    env.error("required case never reached: spec kill while SPEC_ON_WIRE");
+  if (!env.cover_hits.exists("spec close of an armed frame"))
+    env.error("required case never reached: spec close of an armed frame");
+endfunction
+
 // Random orders, peer data and speculative frames with random binds, commits and cancels
 task automatic spec_random();
   int unsigned picked[$];
   int unsigned others[$];
-  bit stop;
 
   spec_open($urandom_range(6, 3), picked);
   others = picked[1:$];
@@ -1163,9 +1276,7 @@ task automatic spec_random();
   env.event_sink.ready_percent = 60;
   env.axil.ready_percent = 70;
   spec_write_templates(NUM_TEMPLATES - 2);
-  fork
-    spec_background(others, stop);
-  join_none
+  spec_random_background(others);
 
   for (int round = 0; round < 200; round++) begin
     toe_session s;
@@ -1178,9 +1289,20 @@ task automatic spec_random();
     int unsigned bind_kind[NUM_FIELDS];
     longint schedule[$];
     yl_strat_request plan[$];
+    spec_upset_e upset;
 
     s = env.sessions[picked[0]];
-    if ($urandom_range(9) == 0) peer_data(s, $urandom_range(s.mss, 1));
+    upset = spec_pick_upset();
+
+    // Keep peer data away from a round that kills the session
+    if (upset inside {SPEC_UPSET_NONE, SPEC_UPSET_ORDER_ARMED}) begin
+      if ($urandom_range(9) == 0) peer_data(s, $urandom_range(s.mss, 1));
+    end else begin
+      bit settled;
+      spec_random_settle(s, settled);
+      if (!settled) upset = SPEC_UPSET_NONE;
+    end
+    if (upset != SPEC_UPSET_NONE) env.note($sformatf("round %0d: %s", round, spec_upset_name(upset)));
     if ($urandom_range(7) == 0) begin
       yl_strat_request stray;
       stray = env.strat_send($urandom_range(3, 1), s.index, 0, $urandom_range(3), spec_value());
@@ -1193,14 +1315,42 @@ task automatic spec_random();
       continue;
     end
 
+    // Kill or CLOSE the armed session
+    if (upset inside {SPEC_UPSET_RST_ARMED, SPEC_UPSET_ABORT_ARMED, SPEC_UPSET_CLOSE_ARMED}) begin
+      spec_random_kill_armed(s, upset, others);
+      continue;
+    end
+
+    // Send an order while armed and hold the frame until the packet has ended
+    if (upset == SPEC_UPSET_ORDER_ARMED) begin
+      int unsigned length;
+      longint start;
+      length = $urandom_range(s.eff_mss, 1);
+      if (env.order_fits(s, length)) begin
+        env.queue_order(s.index, length);
+        env.hit(spec_upset_name(upset));
+        start = now_cycle();
+        while (s.queued_bytes != 0 && now_cycle() - start < 5000) @(posedge env.misc.clk);
+        if (s.queued_bytes != 0) env.error("order sent while armed not taken after 5000 cycles");
+      end
+    end
+
     // Bind kinds: below 4 early and again at the deadline, 4 to 9 early only, 10 to 14 at the deadline,
     // 15 one cycle late and 16 or more never. Commit kind 0 never commits, and the cancel kind picks the cycle.
     commit_kind = $urandom_range(9);
     cancel_kind = $urandom_range(11);
+
+    // Frames meant to meet a kill on the wire bind early, commit and are never cancelled
+    if (upset inside {SPEC_UPSET_RST_ON_WIRE, SPEC_UPSET_RST_AT_COMMIT}) begin
+      commit_kind = $urandom_range(9, 1);
+      cancel_kind = $urandom_range(11, 7);
+    end
     spec_edge(at);
     at++;
     for (int f = 0; f < NUM_FIELDS; f++) begin
       bind_kind[f] = $urandom_range(19);
+      if (upset inside {SPEC_UPSET_RST_ON_WIRE, SPEC_UPSET_RST_AT_COMMIT})
+        bind_kind[f] = $urandom_range(9, 4);
       if (!env.templates[index].used[f] || bind_kind[f] >= 10) continue;
       void'(env.strat_send(STRAT_BIND, s.index, 0, f, spec_value(), at));
       at++;
@@ -1221,6 +1371,23 @@ task automatic spec_random();
     spec_wait_start();
     if (env.lane_spec == null) begin
       spec_wait_idle();
+      continue;
+    end
+
+    // Peer RST landing on the frame, sent about 10 cycles ahead of the target
+    if (upset inside {SPEC_UPSET_RST_ON_WIRE, SPEC_UPSET_RST_AT_COMMIT}) begin
+      longint target;
+      longint span;
+      span = env.lane_spec.last_word_cycle - env.lane_spec.start_cycle;
+      if (upset == SPEC_UPSET_RST_AT_COMMIT) target = env.lane_spec.last_word_cycle + $urandom_range(8) - 4;
+      else target = env.lane_spec.start_cycle + 1 + $urandom_range(span > 6 ? span - 6 : 0);
+      while (now_cycle() + 10 < target) @(posedge env.misc.clk);
+
+      // Count the case only when the frame is still on the lane
+      if (env.lane_spec != null) env.hit(spec_upset_name(upset));
+      spec_peer_rst(s);
+      spec_wait_idle();
+      spec_random_reopen(s, others);
       continue;
     end
 
@@ -1261,9 +1428,10 @@ task automatic spec_random();
     spec_wait_idle();
     if (round % 50 == 49) phase($sformatf("%0d of 200 rounds", round + 1));
   end
-  stop = 1;
+  spec_random_stop = 1;
   env.wait_quiet();
   spec_summary();
+  spec_random_required();
   check_registers(picked);
   env.close_counters(counters);
 endtask
