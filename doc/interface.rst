@@ -274,10 +274,10 @@ Arm checks
 
 An ARM is refused with the first reason that applies, in this order:
 ``REFUSE_SPEC_BUSY`` (another speculative frame is armed or on the wire),
-``REFUSE_NOT_ESTAB``, ``REFUSE_CLOSE_PEND``, ``REFUSE_INGRESS_OPEN`` (an order
-packet of the session has been taken and has not ended, including one whose
-first beat is taken in the ARM's request cycle, while a packet that is being
-dropped does not count), ``REFUSE_UNSENT`` (committed bytes
+``REFUSE_NOT_ESTAB``, ``REFUSE_CLOSE_PEND``, ``REFUSE_INGRESS_OPEN`` (the first beat
+of an order packet of the session is taken in the ARM's request cycle, or an
+earlier packet of the session was admitted and has not reached its last beat,
+while a packet that is being dropped no longer counts after its first beat), ``REFUSE_UNSENT`` (committed bytes
 not yet sent), ``REFUSE_RETRANSMIT``, ``REFUSE_TEMPLATE`` (template invalid or
 longer than the effective MSS), ``REFUSE_WINDOW`` (``snd_una + snd_wnd -
 snd_nxt`` is below the template length), ``REFUSE_ROOM`` (the session's free
