@@ -349,7 +349,10 @@ Speculative path tests
        (invariant 4), and the frame's bytes are what a retransmission sends
    * - ``spec_random`` (2 seeds)
      - orders, peer data and speculative frames with random binds, commits
-       and cancels, counting how often each corner case is reached
+       and cancels, and after some ARMs a peer RST (armed, on the wire, near
+       the commit point), an ABORT or CLOSE while armed, or an order for the
+       armed session. It counts how often each case is reached and fails when
+       one is never reached
 
 Review case tests
 ~~~~~~~~~~~~~~~~~

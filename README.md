@@ -172,8 +172,12 @@ Each line is a failing case, a missed target or a feature not yet built.
   an OPEN, and both timer proofs run at two sessions.
 - The top-level tests `rto_during_speculation` and `lost_rst_after_abort` are
   planned, not written (`unit/rtx` spec covers the RTO case at unit level).
-  `spec_random` sends no RST, ABORT or CLOSE and no orders to the armed
-  session, which only directed tests cover.
+  `spec_random` reaches peer RSTs while armed, on the wire and near the commit
+  point, ABORT and CLOSE while armed, and orders to the armed session, but not
+  an ABORT while the frame is on the wire, because its model does not yet
+  accept the RST sequence number after a frame that commits inside the kill
+  window. Each of its required cases is reached only 2 to 13 times on the two
+  fixed seeds.
 - The pipeline Murphi model covers one session and leaves out the peer's
   FIN, more than one committed byte, the window update rule, duplicate ACKs
   and probes. The exchange model finishes only cut to one order and one peer
