@@ -178,6 +178,9 @@ Each line is a failing case, a missed target or a feature not yet built.
   accept the RST sequence number after a frame that commits inside the kill
   window. Each of its required cases is reached only 2 to 13 times on the two
   fixed seeds.
+- `spec_random` does not reach a zero window opening during an arm, fixup
+  results of 0x0000 and 0xFFFF, every arm refusal reason, or a bind too late.
+  Directed tests reach each of them.
 - The pipeline Murphi model covers one session and leaves out the peer's
   FIN, more than one committed byte, the window update rule, duplicate ACKs
   and probes. The exchange model finishes only cut to one order and one peer
