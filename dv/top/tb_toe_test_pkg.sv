@@ -40,11 +40,13 @@ package tb_toe_test_pkg;
         "reset_mid_traffic":           reset_mid_traffic();
         "register_access_rules":       register_access_rules();
         default: begin
-          bit found_spec;
-          bit found_review;
-          run_spec_test(name, found_spec);
-          if (!found_spec) run_review_test(name, found_review);
-          if (!found_spec && !found_review) env.error({"unknown test ", name});
+          bit found;
+          run_spec_test(name, found);
+          if (!found) run_review_test(name, found);
+          if (!found) run_rtx_test(name, found);
+          if (!found) run_peer_test(name, found);
+          if (!found) run_reset_test(name, found);
+          if (!found) env.error({"unknown test ", name});
         end
       endcase
       env.finish(name);
@@ -838,5 +840,14 @@ package tb_toe_test_pkg;
 
     // Review case tests
     `include "tb_toe_review_tests.svh"
+
+    // Retransmission and timer tests
+    `include "tb_toe_rtx_tests.svh"
+
+    // Lossy peer tests
+    `include "tb_toe_peer_tests.svh"
+
+    // Reset and host periphery tests
+    `include "tb_toe_reset_tests.svh"
   endclass
 endpackage

@@ -1,0 +1,8 @@
+// Lossy peer tests
+
+task automatic run_peer_test(string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask

@@ -1,0 +1,8 @@
+// Retransmission and timer tests
+
+task automatic run_rtx_test(string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask
