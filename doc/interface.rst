@@ -14,8 +14,8 @@ asynchronous active-low reset. Its assertion takes effect at once. Its release
 passes through a two-stage synchronizer, and the registered outputs take one
 more edge, so the block leaves reset at the third rising edge of ``clk_i`` at
 which ``rst_ni`` is sampled high. The cycle after that edge is the first cycle
-out of reset. A master may present a transfer in any cycle; it is taken in the
-first cycle out of reset at the earliest.
+out of reset. A master may present a transfer in any cycle, and it is taken
+in the first cycle out of reset at the earliest.
 
 While the block is in reset:
 
@@ -30,6 +30,40 @@ While the block is in reset:
 From the first cycle out of reset the transmit lane carries idle and every
 port accepts transfers. Nothing of the previous state survives a reset, so
 software must configure the block again.
+
+The host ports behave as follows. A master that is not reset with the block
+sees the reset only through these ports, so it must abandon every transfer
+that the reset cut.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 28 36
+
+   * - Port
+     - In reset
+     - First cycle out of reset
+     - Transfer cut by the reset
+   * - register port
+     - ``AWREADY``, ``WREADY``, ``ARREADY``, ``BVALID`` and ``RVALID`` low
+     - ``AWREADY``, ``WREADY`` and ``ARREADY`` high, so an address or data
+       presented in this cycle is taken at its end
+     - a write whose address or data was taken, or a read whose address was
+       taken, gets no response
+   * - order path
+     - ``s_order_tready_o`` low
+     - ``s_order_tready_o`` high
+     - the beats taken are lost and nothing reports them. The next beat
+       taken is the first beat of a packet, and that packet is dropped as
+       ODROP_STATE because every session is CLOSED
+   * - received payload
+     - ``m_rx_tvalid_o`` low
+     - ``m_rx_tvalid_o`` low, the FIFO is empty
+     - a segment cut by the reset never gets its last beat
+   * - event queue
+     - ``evt_valid_o`` low
+     - ``evt_valid_o`` low, no event is pending
+     - a beat that was presented and not taken is lost with every pending
+       event
 
 Ports
 -----
@@ -416,7 +450,11 @@ beat only. It is high when the segment was accepted in order with every check
 good, and low when the segment must be discarded (bad FCS, bad checksum,
 out of order, partly old, or not acceptable in the session's state). A segment
 delivered with ``tuser`` high has been acknowledged or will be by the next ACK
-sent. The FIFO holds 2048 bytes of payload in at most 32 segments, not
+sent. A receive frame ends at its /T/ or at the first other control
+character after its start, such as an /E/, which also marks it bad. The last
+beat of its segment is presented no earlier than the cycle after that end, so
+a frame cut by /E/ in its payload ends its segment, with ``tuser`` low, before
+the bytes that follow the /E/ on the lane. The FIFO holds 2048 bytes of payload in at most 32 segments, not
 counting the beat held on ``m_rx_t*``. A segment that does not fit when its
 header arrives is left out whole, is never acknowledged and is sent again by
 the peer.
@@ -424,13 +462,62 @@ the peer.
 Event queue
 -----------
 
-Events are ESTABLISHED, PEER_CLOSED, RETRANSMIT, ARM_REFUSED, ORDER_DROPPED,
-CLOSED and RESET. No event is lost. Each session has one pending entry per
-code. A repeat of a code that has not yet been delivered is merged into it:
-``evt_count_o`` counts the merged events and saturates at 255, and
-``evt_reason_o`` is the OR of their reasons. Sessions are served round-robin,
-and within a session the codes are delivered in the order listed above. An
-OPEN is refused while the session still has a CLOSED or RESET event pending.
+The event queue reports what happened to each session. Each session has one
+pending entry for each code in the table below, so no event is lost however
+long ``evt_ready_i`` stays low. A repeat of a code whose entry is still
+pending is merged into it. The beat then carries the number of merged events
+in ``evt_count_o``, which saturates at 255, and the OR of their reasons in
+``evt_reason_o``. Events of one code and session raised by two units in one
+cycle are merged the same way. Once an entry has been moved to ``evt_*`` it is no longer merged, and a
+repeat starts a new entry that is delivered after the beat on the port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Event
+     - Reason
+   * - 0
+     - ESTABLISHED
+     - zero
+   * - 1
+     - PEER_CLOSED
+     - zero
+   * - 2
+     - RETRANSMIT
+     - bit 0 for an RTO expiry, bit 1 for a fast retransmit
+   * - 3
+     - ARM_REFUSED
+     - the ``refuse_e`` value of the refusal or disarm
+   * - 4
+     - ORDER_DROPPED
+     - bit ``order_drop_e`` of the drop reason
+   * - 5
+     - CLOSED
+     - zero
+   * - 6
+     - RESET
+     - zero
+
+Sessions are served round-robin. After a beat of session ``s`` is loaded onto
+``evt_*``, the next beat is taken from the first session after ``s``, in
+increasing order and wrapping from 31 to 0, that has an entry pending. Within
+a session the pending codes are delivered in code order, so ESTABLISHED comes
+first and CLOSED and RESET come last. Note that an ARM_REFUSED or
+ORDER_DROPPED raised after a RESET, while the session is already CLOSED, is
+therefore delivered ahead of that RESET.
+
+Merged ARM_REFUSED reasons are values, not bits, so the OR of two reasons can
+name neither of them. The ARM_REFUSED counters of :doc:`registers` give exact
+figures per reason.
+
+An OPEN is refused with SLVERR while the session has a CLOSED or RESET event
+pending, on ``evt_*``, or raised in the cycle in which the OPEN is checked.
+Read the queue dry of those events before you open the session again, so its
+events always leave the queue in the order they happened. Bit 12 of the
+session's STATE register and bit 0 of STATUS are set while any event of the
+session (or of any session) is pending or on ``evt_*``.
 
 Register port
 -------------

@@ -93,11 +93,18 @@ class yl_xgmii_rx_driver;
     lanes.push_back({1'b1, XG_START});
     repeat (6) lanes.push_back({1'b0, 8'h55});
     lanes.push_back({1'b0, 8'hD5});
+    item.fcs_lane = -1;
     foreach (lane_bytes[i]) begin
-      if (i == item.error_at) lanes.push_back({1'b1, XG_ERROR});
-      else lanes.push_back({1'b0, lane_bytes[i]});
+      if (i == item.error_at) begin
+        lanes.push_back({1'b1, XG_ERROR});
+        item.fcs_lane = lane_count + lanes.size() - 1;
+      end else begin
+        lanes.push_back({1'b0, lane_bytes[i]});
+      end
     end
-    item.fcs_lane = lane_count + lanes.size() - 1;
+
+    // Stamp the frame's end at its /E/, where the receiver ends it, else at the last FCS byte
+    if (item.fcs_lane < 0) item.fcs_lane = lane_count + lanes.size() - 1;
     last_term = lane_count + lanes.size();
     lanes.push_back({1'b1, XG_TERM});
     on_wire.push_back(item);

@@ -385,7 +385,8 @@ package tb_toe_test_pkg;
       error_at  = -1;
       no_pad    = 0;
       case (fault)
-        RX_ERROR_CHAR: error_at = $urandom_range(60, 20);
+        // Keep /E/ in the payload, because one in the addresses or ports unmatches the frame and no ACK is owed
+        RX_ERROR_CHAR: error_at = $urandom_range(69, 60);
         RX_RUNT: begin
           f.flags = TCP_ACK;
           f.payload.delete();
