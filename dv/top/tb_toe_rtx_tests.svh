@@ -3,6 +3,1317 @@
 task automatic run_rtx_test(string name, output bit found);
   found = 1;
   case (name)
+    "rto_during_speculation":   rto_during_speculation();
+    "sequence_wrap_edges":      sequence_wrap_edges();
+    "retry_limit_while_armed":  retry_limit_while_armed();
+    "reopen_after_retry_limit": reopen_after_retry_limit();
+    "probe_answer_at_snd_una":  probe_answer_at_snd_una();
+    "room_limit_partial_ack":   room_limit_partial_ack();
+    "lost_rst_after_abort":     lost_rst_after_abort();
+    "rto_backoff":              rto_backoff();
+    "rto_register_change":      rto_register_change();
+    "fast_retransmit_once":     fast_retransmit_once();
     default: found = 0;
   endcase
+endtask
+
+// Monitors
+
+// Events with their reasons, and strat_disarm_o pulses
+int unsigned rtx_event_sessions[$];
+int unsigned rtx_event_codes[$];
+bit [7:0]    rtx_event_reasons[$];
+int unsigned rtx_event_counts[$];
+longint      rtx_disarm_cycles[$];
+bit          rtx_monitors_on;
+
+task automatic rtx_start_monitors();
+  start_wire_monitor();
+  if (rtx_monitors_on) return;
+  rtx_monitors_on = 1;
+  fork
+    rtx_port_monitor();
+  join_none
+endtask
+
+task automatic rtx_port_monitor();
+  forever begin
+    @(posedge env.misc.clk);
+    if (env.event_sink.vif.valid && env.event_sink.vif.ready) begin
+      rtx_event_sessions.push_back(env.event_sink.vif.session);
+      rtx_event_codes.push_back(env.event_sink.vif.code);
+      rtx_event_reasons.push_back(env.event_sink.vif.reason);
+      rtx_event_counts.push_back(env.event_sink.vif.count);
+    end
+    if (env.misc.rst_n && env.strat.vif.disarm) rtx_disarm_cycles.push_back(now_cycle() - 1);
+  end
+endtask
+
+// OR of the reasons of one code and session from an index on
+function bit [7:0] rtx_event_reason(int unsigned session, int unsigned code, int from);
+  bit [7:0] reason;
+  reason = 0;
+  for (int i = from; i < rtx_event_codes.size(); i++)
+    if (rtx_event_sessions[i] == session && rtx_event_codes[i] == code) reason |= rtx_event_reasons[i];
+  return reason;
+endfunction
+
+// Helpers
+
+task automatic rtx_timers(int unsigned rto_init, int unsigned rto_max, int unsigned retry_limit);
+  env.globals.rto_init    = 16'(rto_init);
+  env.globals.rto_max     = 16'(rto_max);
+  env.globals.retry_limit = 4'(retry_limit);
+  env.write_reg(REG_RTO_INIT, rto_init);
+  env.write_reg(REG_RTO_MAX, rto_max);
+  env.write_reg(REG_RETRY_LIMIT, retry_limit);
+endtask
+
+function void rtx_hold_peer(toe_session s);
+  s.ack_policy  = ACK_HELD;
+  s.peer_silent = 1;
+  s.ack_due     = -1;
+endfunction
+
+// The peer acknowledges everything it took in order
+function void rtx_release_peer(toe_session s);
+  s.peer_silent = 0;
+  s.ack_policy  = ACK_AT_ONCE;
+  env.peer_send_ack(s);
+endfunction
+
+function yl_rx_item rtx_peer_ack(toe_session s, bit [31:0] ack);
+  return env.send_frame(env.peer_frame(s, TCP_ACK, s.peer_snd_nxt, ack), s.index);
+endfunction
+
+task automatic rtx_wait_sent(toe_session s, int unsigned limit = 5000);
+  longint start;
+  start = now_cycle();
+  while ((s.queued_bytes != 0 || s.next_unsent != s.segments.size()) && now_cycle() - start < limit)
+    @(posedge env.misc.clk);
+  if (s.queued_bytes != 0 || s.next_unsent != s.segments.size())
+    env.error($sformatf("session %0d: committed data not sent after %0d cycles", s.index, limit));
+endtask
+
+task automatic rtx_wait_fcs(yl_rx_item item);
+  while (item.fcs_cycle < 0) @(posedge env.misc.clk);
+endtask
+
+// Index of the next data frame of the session, -1 when none within limit cycles
+task automatic rtx_next_data(toe_session s, int from, int unsigned limit, output int index);
+  longint start;
+  start = now_cycle();
+  forever begin
+    int remaining;
+    remaining = int'(limit) - int'(now_cycle() - start);
+    if (remaining < 0) remaining = 0;
+    next_wire_frame(s, from, remaining, index);
+    if (index < 0) return;
+    if (wire_frames[index].payload.size() != 0) return;
+    from = index + 1;
+  end
+endtask
+
+// One order sent at a fixed phase after a tick, so that its expiry tick repeats from trial to trial
+task automatic rtx_send_lone(toe_session s, int unsigned length, output int index);
+  bit [31:0] seq;
+  int        mark;
+  wait_until(tick_after(now_cycle(), 1) + 20);
+  seq  = s.commit_tail;
+  mark = wire_frames.size();
+  env.queue_order(s.index, length);
+  rtx_next_data(s, mark, 2000, index);
+  if (index < 0) begin
+    env.error($sformatf("session %0d did not send its order", s.index));
+    return;
+  end
+  if (wire_frames[index].seq != seq || wire_frames[index].payload.size() != length)
+    env.error($sformatf("session %0d sent %s, expected %0d bytes at %08x", s.index,
+                        wire_frames[index].describe(), length, seq));
+endtask
+
+// Ticks from the one after a cycle up to the expiry tick that a frame start follows
+function int rtx_tick_number(longint after, longint start);
+  return int'((tick_at_or_before(start) - tick_after(after, 1)) / TICK_CYCLES) + 1;
+endfunction
+
+// Wait for the RST of a retry-limit kill and bring the model along
+task automatic rtx_wait_kill_rst(toe_session s, int from, int unsigned limit, output int index);
+  string  key;
+  longint start;
+  key   = session_key(s);
+  start = now_cycle();
+  index = -1;
+  while (index < 0 && now_cycle() - start < limit) begin
+    for (int i = from; i < wire_frames.size(); i++)
+      if (wire_keys[i] == key && wire_frames[i].flags[2]) index = i;
+    if (index < 0) @(posedge env.misc.clk);
+  end
+  if (index < 0) env.error($sformatf("session %0d: no RST within %0d cycles", s.index, limit));
+endtask
+
+// Model state after a retry-limit kill
+task automatic rtx_settle_killed(toe_session s);
+  longint start;
+  s.state       = TCP_CLOSED;
+  s.expect_rst  = 0;
+  s.peer_silent = 0;
+  s.ack_policy  = ACK_AT_ONCE;
+  s.ack_due     = -1;
+  start = now_cycle();
+  while (s.events.size() != 0 && now_cycle() - start < 3000) @(posedge env.misc.clk);
+  env.wait_cycles(50);
+endtask
+
+function int rtx_count_frames(toe_session s, int from, bit [31:0] seq, int unsigned length,
+                              longint first, longint last);
+  int total;
+  total = 0;
+  for (int i = from; i < wire_frames.size(); i++)
+    if (wire_keys[i] == session_key(s) && wire_frames[i].seq == seq &&
+        wire_frames[i].payload.size() == length && wire_starts[i] >= first && wire_starts[i] < last)
+      total++;
+  return total;
+endfunction
+
+// RTO while the speculative frame of the session is on the wire
+
+// Ticks from the segment's end to its first expiry, measured once on a lone segment
+int rtx_expiry_tick;
+
+task automatic rto_spec_calibrate(toe_session s);
+  int index;
+  int resend;
+  rtx_hold_peer(s);
+  rtx_send_lone(s, 64, index);
+  if (index < 0) return;
+  rtx_next_data(s, index + 1, (env.globals.rto_init + 3) * TICK_CYCLES, resend);
+  if (resend < 0) begin
+    env.error($sformatf("session %0d: lone segment not resent", s.index));
+    rtx_expiry_tick = env.globals.rto_init;
+  end else begin
+    rtx_expiry_tick = rtx_tick_number(wire_ends[index], wire_starts[resend]);
+    if (rtx_expiry_tick != env.globals.rto_init && rtx_expiry_tick != env.globals.rto_init + 1)
+      env.error($sformatf("session %0d: resent after tick %0d from the first send, RTO_INIT %0d", s.index,
+                          rtx_expiry_tick, env.globals.rto_init));
+  end
+  env.note($sformatf("  lone segment expires on tick %0d after it was sent", rtx_expiry_tick));
+  rtx_release_peer(s);
+  env.wait_quiet();
+endtask
+
+// One trial with the expiry tick target cycles after the frame's last payload word. The expiry is
+// taken to be the cycle in which tick_i is high. Returns the offset reached and whether the first
+// go-back resent the frame.
+task automatic rto_spec_trial(toe_session s, int target, output int reached, output int included);
+  yl_strat_request arm;
+  int          index;
+  int          mark;
+  int          events_from;
+  int          first_resend;
+  int          words;
+  int          others;
+  longint      expiry;
+  longint      first_tick;
+  longint      second_tick;
+  longint      last_word;
+  longint      frame_start;
+  longint      commit_at;
+  longint      arm_at;
+  bit [31:0]   a_seq;
+  bit [31:0]   f_seq;
+  int unsigned f_len;
+  int          counts[4];
+
+  reached  = 999;
+  included = -1;
+  f_len    = env.templates[0].length;
+  rtx_hold_peer(s);
+  events_from = event_codes.size();
+  a_seq = s.commit_tail;
+  f_seq = a_seq + 64;
+  rtx_send_lone(s, 64, index);
+  if (index < 0) return;
+  mark   = index + 1;
+  expiry = tick_after(wire_ends[index], rtx_expiry_tick);
+
+  // Place the last payload word target cycles before the expiry tick
+  words     = (54 + 4 * s.vlan_en + f_len - 1) / 8;
+  last_word = expiry - target;
+  commit_at = last_word - 1 - words - 2;
+  arm_at    = commit_at - 12;
+  if (arm_at < now_cycle() + 4) begin
+    env.error($sformatf("target %0d cannot be placed, the ARM would be due at cycle %0d", target, arm_at));
+    rtx_release_peer(s);
+    env.wait_quiet();
+    return;
+  end
+  // Send the binds after the ARM's response, because the model may only decide the ARM there
+  arm = env.strat_send(STRAT_ARM, s.index, 0, 0, 0, arm_at);
+  void'(spec_bind_all(s.index, env.templates[0], arm_at + STRAT_RSP_LATENCY + 1));
+  void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, commit_at));
+  env.strat_wait(arm);
+  if (!arm.accepted) begin
+    env.error($sformatf("target %0d: ARM refused with reason %0d", target, arm.reason));
+    spec_wait_idle();
+    rtx_release_peer(s);
+    env.wait_quiet();
+    return;
+  end
+  spec_wait_start();
+  if (env.lane_spec == null) begin
+    env.error($sformatf("target %0d: the speculative frame did not start", target));
+    return;
+  end
+  frame_start = env.lane_spec.start_cycle;
+  last_word   = env.lane_spec.last_word_cycle;
+  spec_wait_idle();
+
+  // Wait past the second expiry
+  rtx_next_data(s, mark, 2000, first_resend);
+  while (first_resend >= 0 && wire_starts[first_resend] == frame_start)
+    rtx_next_data(s, first_resend + 1, 2000, first_resend);
+  if (first_resend < 0) begin
+    env.error($sformatf("target %0d: no resend after the expiry", target));
+    rtx_release_peer(s);
+    env.wait_quiet();
+    return;
+  end
+  first_tick  = tick_at_or_before(wire_starts[first_resend]);
+  second_tick = first_tick + 2 * env.globals.rto_init * TICK_CYCLES;
+  wait_until(second_tick + 2 * TICK_CYCLES);
+  reached = int'(first_tick - last_word);
+
+  // Sort the resends by expiry
+  counts[0] = rtx_count_frames(s, mark, a_seq, 64, first_tick, second_tick);
+  counts[1] = rtx_count_frames(s, mark, f_seq, f_len, first_tick, second_tick);
+  counts[2] = rtx_count_frames(s, mark, a_seq, 64, second_tick, second_tick + 2 * TICK_CYCLES);
+  counts[3] = rtx_count_frames(s, mark, f_seq, f_len, second_tick, second_tick + 2 * TICK_CYCLES);
+  others = 0;
+  for (int i = mark; i < wire_frames.size(); i++)
+    if (wire_keys[i] == session_key(s) && wire_frames[i].payload.size() != 0 && wire_starts[i] != frame_start &&
+        !(wire_frames[i].seq inside {a_seq, f_seq}))
+      others++;
+  included = counts[1];
+  env.note($sformatf("  tick %0d cycles after the last payload word (aimed at %0d): go-backs %0d+%0d, then %0d+%0d",
+                     reached, target, counts[0], counts[1], counts[2], counts[3]));
+  if (counts[0] != 1)
+    env.error($sformatf("offset %0d: the first expiry resent the head segment %0d times", reached, counts[0]));
+  if (counts[1] > 1)
+    env.error($sformatf("offset %0d: the first expiry resent the speculative segment %0d times", reached, counts[1]));
+  if (reached <= 0 && counts[1] != 0)
+    env.error($sformatf("offset %0d: the frame was before its commit point at the expiry and was in the go-back",
+                        reached));
+  if (reached >= 1 && counts[1] != 1)
+    env.error($sformatf("offset %0d: the frame was committed before the expiry and was not resent by its go-back",
+                        reached));
+  if (counts[2] != 1 || counts[3] != 1)
+    env.error($sformatf("offset %0d: the second expiry resent %0d head and %0d speculative segments, expected one each",
+                        reached, counts[2], counts[3]));
+  if (others != 0) env.error($sformatf("offset %0d: %0d other data frames of the session", reached, others));
+
+  // Count one RETRANSMIT per expiry
+  rtx_release_peer(s);
+  env.wait_quiet();
+  if (count_events(s.index, EVT_RETRANSMIT, events_from) != 2)
+    env.error($sformatf("offset %0d: %0d RETRANSMIT events for two expiries", reached,
+                        count_events(s.index, EVT_RETRANSMIT, events_from)));
+endtask
+
+task automatic rto_during_speculation();
+  int unsigned picked[$];
+  toe_session  s;
+  int          targets[16] = '{-34, -24, -12, -6, -4, -3, -2, -1, 0, 1, 2, 3, 4, 6, 12, 24};
+  int          offsets[$];
+  int          verdicts[$];
+  int          boundary_low;
+  int          boundary_high;
+  string       line;
+
+  rtx_start_monitors();
+  rtx_timers(3, 12, 4);
+  spec_open(1, picked, 1);
+  s = env.sessions[picked[0]];
+  env.write_template(spec_template(0, 256, 2));
+
+  phase("calibrate the expiry of a lone segment");
+  rto_spec_calibrate(s);
+
+  phase("expiry placed around the speculative frame's commit point");
+  foreach (targets[t]) begin
+    int reached;
+    int included;
+    rto_spec_trial(s, targets[t], reached, included);
+    if (included >= 0) begin
+      offsets.push_back(reached);
+      verdicts.push_back(included);
+    end
+  end
+
+  // Check that a later expiry never leaves the frame out again
+  boundary_low  = -999;
+  boundary_high = 999;
+  line = "";
+  foreach (offsets[i]) begin
+    line = {line, $sformatf(" %0d:%0s", offsets[i], verdicts[i] ? "in" : "out")};
+    if (verdicts[i] && offsets[i] < boundary_high) boundary_high = offsets[i];
+    if (!verdicts[i] && offsets[i] > boundary_low) boundary_low = offsets[i];
+  end
+  env.note($sformatf("go-back per offset of the expiry tick from the last payload word:%s", line));
+  if (boundary_low >= boundary_high)
+    env.error($sformatf("the frame was left out at offset %0d and taken at offset %0d", boundary_low, boundary_high));
+  if (offsets.size() < 12) env.error($sformatf("only %0d of 16 trials were placed", offsets.size()));
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Sequence wrap at 2^32
+
+task automatic sequence_wrap_edges();
+  int unsigned picked[$];
+  toe_session  s;
+  bit [31:0]   value;
+  bit [31:0]   edge_seq;
+  yl_frame     f;
+  yl_rx_item   item;
+  int unsigned resent;
+  int unsigned window;
+  int unsigned length;
+  longint      start;
+
+  rtx_timers(4, 16, 6);
+  void'(pick_sessions(1, picked));
+  s = env.sessions[picked[0]];
+  s.mss      = 1460;
+  s.peer_mss = 1460;
+  s.peer_shift_option = 0;
+  s.iss = 32'hFFFF_FDFF + $urandom_range(15);
+  phase($sformatf("open session %0d at ISS %08x", s.index, s.iss));
+  open_all(picked);
+  env.wait_quiet();
+
+  phase("ACK beyond snd_nxt across the wrap is refused");
+  rtx_hold_peer(s);
+  env.queue_order(s.index, 200);
+  rtx_wait_sent(s);
+  f = env.peer_frame(s, TCP_ACK | TCP_PSH, s.peer_snd_nxt, s.snd_nxt + 32'h200);
+  f.payload = env.random_bytes(40);
+  if (32'(s.snd_nxt + 32'h200) > s.snd_nxt) env.error("the bad ACK value does not wrap");
+  item = env.send_frame(f, s.index);
+  rtx_wait_fcs(item);
+  item = rtx_peer_ack(s, s.snd_nxt + 32'h10);
+  rtx_wait_fcs(item);
+  env.wait_cycles(60);
+  env.read_reg(s.session_reg(SESS_SND_UNA), value);
+  if (value != s.iss + 1)
+    env.error($sformatf("SND_UNA %08x after ACKs beyond snd_nxt, expected %08x", value, s.iss + 1));
+  rtx_release_peer(s);
+  env.wait_quiet();
+  check_registers(picked);
+
+  phase("peer window edge across the wrap");
+  window = 32'h0 - s.snd_nxt + 32'h40 + $urandom_range(64);
+  length = window + 1;
+  rtx_hold_peer(s);
+  s.peer_window = 16'(window);
+  env.peer_send_ack(s);
+  env.wait_cycles(60);
+  env.read_reg(s.session_reg(SESS_SND_WND), value);
+  if (value != window) env.error($sformatf("SND_WND reads %0d, expected %0d", value, window));
+  env.queue_order(s.index, length);
+  env.wait_cycles(150);
+  if (s.next_unsent == s.segments.size()) env.error("a segment one byte past the window edge was sent");
+
+  // Open the window by one byte so that the segment ends at the edge
+  s.peer_window = 16'(length);
+  item = rtx_peer_ack(s, s.snd_una);
+  edge_seq = s.snd_una + length;
+  rtx_wait_sent(s);
+  if (s.snd_nxt != edge_seq) env.error($sformatf("snd_nxt %08x, expected the window edge %08x", s.snd_nxt, edge_seq));
+  if (!env.cover_hits.exists("tx segment across 2^32")) env.error("no segment crossed 2^32");
+
+  phase("go-back across the wrap, then a partial ACK past 2^32");
+  resent = s.rtx_frames;
+  start = now_cycle();
+  while (s.rtx_frames == resent && now_cycle() - start < 8 * TICK_CYCLES) @(posedge env.misc.clk);
+  if (s.rtx_frames == resent) env.error("the segment across 2^32 was not resent");
+  s.peer_window = 16'hFFFF;
+  item = rtx_peer_ack(s, 32'h10);
+  rtx_wait_fcs(item);
+  env.wait_cycles(60);
+  env.read_reg(s.session_reg(SESS_SND_UNA), value);
+  if (value != 32'h10) env.error($sformatf("SND_UNA %08x after a partial ACK to 00000010", value));
+  spec_check_room(s);
+
+  // Send an old ACK from before the wrap, its payload is still taken
+  f = env.peer_frame(s, TCP_ACK | TCP_PSH, s.peer_snd_nxt, 32'hFFFF_FFF0);
+  f.payload = env.random_bytes(30);
+  item = env.send_frame(f, s.index);
+  s.peer_snd_nxt += 30;
+  rtx_wait_fcs(item);
+
+  // Wait for the head record to be resent whole
+  resent = s.rtx_frames;
+  start = now_cycle();
+  while (s.rtx_frames == resent && now_cycle() - start < 8 * TICK_CYCLES) @(posedge env.misc.clk);
+  if (s.rtx_frames == resent) env.error("the partly acknowledged segment was not resent");
+  rtx_release_peer(s);
+  env.wait_quiet();
+  check_registers(picked);
+  spec_check_room(s);
+
+  phase("traffic after the wrap");
+  s.peer_window = 16'hFFFF;
+  repeat (6) begin
+    order_when_room(s, $urandom_range(s.eff_mss, 1));
+    peer_data(s, $urandom_range(s.mss, 1));
+  end
+  env.wait_quiet();
+  check_registers(picked);
+  close_and_wait(picked);
+  env.close_counters(counters);
+endtask
+
+// Retry limit reached while the session's frame is armed
+
+task automatic retry_limit_while_armed();
+  int unsigned picked[$];
+  toe_session  s;
+  int unsigned limits[3] = '{1, 0, 2};
+
+  rtx_start_monitors();
+  rtx_timers(2, 4, limits[0]);
+  spec_open(1, picked, 1);
+  s = env.sessions[picked[0]];
+  env.write_template(spec_template(0, 120, 2));
+
+  foreach (limits[t]) begin
+    yl_strat_request arm;
+    yl_strat_request late[3];
+    int          index;
+    int          mark;
+    int          scan;
+    int          rst;
+    int          events_from;
+    int          disarms_from;
+    int          resends;
+    longint      last_resend;
+    longint      disarm;
+    bit [31:0]   value;
+
+    // Write the timers before the OPEN, so that the trial does not depend on when a new RTO_INIT
+    // reaches an open session
+    if (t != 0) begin
+      env.wait_quiet();
+      rtx_timers(2, 4, limits[t]);
+      env.globals.resv_limit = (t == 1) ? 16'd1 : 16'd64;
+      env.write_reg(REG_RESV_LIMIT, env.globals.resv_limit);
+      spec_reopen(s);
+    end
+    phase($sformatf("RETRY_LIMIT %0d, reservation %0s", limits[t], (t == 1) ? "lapsed" : "held"));
+
+    // Send one segment and let it be resent up to the limit
+    rtx_hold_peer(s);
+    events_from  = event_codes.size();
+    disarms_from = rtx_disarm_cycles.size();
+    rtx_send_lone(s, 100, index);
+    if (index < 0) return;
+    mark = index + 1;
+    scan = mark;
+    last_resend = wire_starts[index];
+    for (resends = 0; resends < limits[t]; resends++) begin
+      int resend;
+      rtx_next_data(s, scan, 8 * TICK_CYCLES, resend);
+      if (resend < 0) begin
+        env.error($sformatf("resend %0d of %0d missing", resends + 1, limits[t]));
+        break;
+      end
+      last_resend = wire_starts[resend];
+      scan = resend + 1;
+    end
+    env.wait_cycles(60);
+
+    // Arm and bind before the expiry that resets the session
+    spec_arm(s, 0, arm);
+    if (!arm.accepted) begin
+      env.error($sformatf("ARM before the retry limit refused with reason %0d", arm.reason));
+      continue;
+    end
+    void'(spec_bind_all(s.index, env.templates[0], now_cycle() + 1));
+    while (env.strat.waiting.size() != 0 || env.strat.pending.num() != 0) @(posedge env.misc.clk);
+    env.wait_cycles(2);
+    s.expect_rst = 1;
+    s.expect_event(EVT_RESET, 0, now_cycle());
+    env.spec_kill(s, now_cycle(), now_cycle() + (env.globals.rto_max + 2) * TICK_CYCLES);
+    rtx_wait_kill_rst(s, scan, (env.globals.rto_max + 3) * TICK_CYCLES, rst);
+    if (rst < 0) continue;
+    while (env.disarm_expects.size() != 0) @(posedge env.misc.clk);
+    env.wait_cycles(10);
+
+    // Check the disarm against the expiry tick of the kill
+    if (rtx_disarm_cycles.size() != disarms_from + 1) begin
+      env.error($sformatf("%0d strat_disarm_o pulses for one kill", rtx_disarm_cycles.size() - disarms_from));
+    end else begin
+      disarm = rtx_disarm_cycles[disarms_from];
+      if (disarm < tick_at_or_before(wire_starts[rst]) || disarm <= last_resend || disarm > wire_starts[rst] + 20)
+        env.error($sformatf("strat_disarm_o at cycle %0d, last resend %0d, RST %0d, expiry tick %0d", disarm,
+                            last_resend, wire_starts[rst], tick_at_or_before(wire_starts[rst])));
+      env.note($sformatf("  last resend at %0d, disarm at %0d, RST at %0d", last_resend, disarm, wire_starts[rst]));
+    end
+    if (wire_frames[rst].ack != s.rcv_nxt || wire_frames[rst].flags != (TCP_RST | TCP_ACK))
+      env.error($sformatf("retry-limit RST %s, expected RST/ACK with ACK %08x", wire_frames[rst].describe(),
+                          s.rcv_nxt));
+    late[0] = env.strat_send(STRAT_COMMIT, s.index);
+    late[1] = env.strat_send(STRAT_BIND, s.index, 0, 0, spec_value());
+    late[2] = env.strat_send(STRAT_CANCEL, s.index);
+    foreach (late[i]) begin
+      env.strat_wait(late[i]);
+      if (late[i].accepted || late[i].reason != REFUSE_NOT_ARMED)
+        env.error($sformatf("request op %0d after the kill answered accepted %0b reason %0d", late[i].op,
+                            late[i].accepted, late[i].reason));
+    end
+    read_state(s, value);
+    if (value[3:0] != TCP_CLOSED || value[STATE_ARMED_BIT])
+      env.error($sformatf("state register %08x after the retry limit", value));
+
+    // Check the wire and the events
+    env.wait_cycles(4 * TICK_CYCLES);
+    for (int i = mark; i < wire_frames.size(); i++)
+      if (wire_keys[i] == session_key(s) && wire_frames[i].payload.size() == env.templates[0].length)
+        env.error($sformatf("frame %s of the disarmed template sent at cycle %0d", wire_frames[i].describe(),
+                            wire_starts[i]));
+    rtx_settle_killed(s);
+    if (count_events(s.index, EVT_RETRANSMIT, events_from) != limits[t] ||
+        count_events(s.index, EVT_RESET, events_from) != 1 || count_events(s.index, EVT_CLOSED, events_from) != 0)
+      env.error($sformatf("events RETRANSMIT %0d RESET %0d CLOSED %0d, expected %0d, 1 and 0",
+                          count_events(s.index, EVT_RETRANSMIT, events_from),
+                          count_events(s.index, EVT_RESET, events_from),
+                          count_events(s.index, EVT_CLOSED, events_from), limits[t]));
+    s.rtx_allowance = s.rtx_events;
+  end
+  env.wait_quiet();
+  env.close_counters(counters);
+endtask
+
+// Reopen after a retry-limit reset
+
+// Resends of one lone segment up to the RST, with the tick of every expiry checked against backoff
+task automatic rtx_backoff_run(toe_session s, int unsigned length, output int rst);
+  int        index;
+  int        scan;
+  int        expected;
+  int        number;
+  longint    previous;
+  longint    ticks[$];
+  string     line;
+
+  rst = -1;
+  rtx_send_lone(s, length, index);
+  if (index < 0) return;
+  previous = wire_ends[index];
+  scan = index + 1;
+  s.expect_rst = 1;
+  s.expect_event(EVT_RESET, 0, now_cycle());
+
+  // Follow every expiry up to the RST
+  line = "";
+  for (int k = 0; k <= env.globals.retry_limit; k++) begin
+    int next;
+    next_wire_frame(s, scan, (env.globals.rto_max + 3) * TICK_CYCLES, next);
+    if (next < 0) begin
+      env.error($sformatf("expiry %0d of session %0d: no frame", k + 1, s.index));
+      return;
+    end
+    scan = next + 1;
+    expected = env.globals.rto_init << k;
+    if (expected > env.globals.rto_max) expected = env.globals.rto_max;
+    number = rtx_tick_number(previous, wire_starts[next]);
+    line = {line, $sformatf(" %0d", number)};
+    if (number != expected && number != expected + 1)
+      env.error($sformatf("expiry %0d of session %0d on tick %0d after the previous one, timeout %0d", k + 1,
+                          s.index, number, expected));
+    previous = tick_at_or_before(wire_starts[next]);
+    if (k == env.globals.retry_limit) begin
+      if (!wire_frames[next].flags[2]) env.error($sformatf("frame %s at the retry limit, expected the RST",
+                                                           wire_frames[next].describe()));
+      rst = next;
+    end else if (wire_frames[next].payload.size() != length || wire_frames[next].flags[2]) begin
+      env.error($sformatf("expiry %0d of session %0d sent %s", k + 1, s.index, wire_frames[next].describe()));
+    end
+  end
+  env.note($sformatf("  session %0d: ticks between expiries%s (RTO_INIT %0d, RTO_MAX %0d, RETRY_LIMIT %0d)", s.index,
+                     line, env.globals.rto_init, env.globals.rto_max, env.globals.retry_limit));
+endtask
+
+// One connection with the test as the peer: a 120-byte order, then CLOSE, and the FIN is never
+// acknowledged. Every expiry resends what is outstanding up to the FIN, and the retry limit sends
+// the RST at commit tail + 1.
+task automatic rtx_fin_retry_limit(toe_session s, bit data_acked);
+  int        mark;
+  int        index;
+  int        rst;
+  int        fins;
+  int        resends;
+  bit [31:0] fin_seq;
+
+  s.iss = $urandom;
+  own_open(s);
+  mark = wire_frames.size();
+  env.queue_order(s.index, 120);
+  rtx_next_data(s, mark, 2000, index);
+  if (index < 0 || wire_frames[index].seq != s.iss + 1)
+    env.error($sformatf("first data frame %s, ISS %08x", (index < 0) ? "missing" : wire_frames[index].describe(),
+                        s.iss));
+  fin_seq = s.iss + 1 + 120;
+  if (data_acked) begin
+    yl_rx_item item;
+    item = env.send_frame(env.peer_frame(s, TCP_ACK, s.peer_iss + 1, fin_seq), s.index);
+    rtx_wait_fcs(item);
+    env.wait_cycles(20);
+  end
+
+  // Close and follow the FIN up to the RST
+  s.expect_event(EVT_RESET, 0, now_cycle());
+  env.close_session(s);
+  rtx_wait_kill_rst(s, mark, 20 * TICK_CYCLES, rst);
+  fins = 0;
+  resends = 0;
+  for (int i = index + 1; i < wire_frames.size(); i++) begin
+    if (wire_keys[i] != session_key(s)) continue;
+    if (wire_frames[i].flags[0]) begin
+      fins++;
+      if (wire_frames[i].seq != fin_seq || wire_frames[i].payload.size() != 0)
+        env.error($sformatf("FIN %s, expected sequence %08x", wire_frames[i].describe(), fin_seq));
+    end else if (wire_frames[i].payload.size() != 0) begin
+      resends++;
+      if (data_acked) env.error($sformatf("acknowledged data resent: %s", wire_frames[i].describe()));
+    end
+  end
+  if (fins != env.globals.retry_limit + 1 || (!data_acked && resends != env.globals.retry_limit))
+    env.error($sformatf("FIN sent %0d times and data resent %0d times, RETRY_LIMIT %0d", fins, resends,
+                        env.globals.retry_limit));
+  if (rst >= 0 && (wire_frames[rst].flags != (TCP_RST | TCP_ACK) || wire_frames[rst].seq != fin_seq + 1 ||
+                   wire_frames[rst].ack != s.peer_iss + 1))
+    env.error($sformatf("RST %s, expected RST/ACK %08x/%08x", wire_frames[rst].describe(), fin_seq + 1,
+                        s.peer_iss + 1));
+  env.own_checks[s.index] = 0;
+  rtx_settle_killed(s);
+  s.rtx_allowance = s.rtx_events;
+endtask
+
+// One connection with the test as the peer, killed by ABORT in FIN_WAIT_1 before the FIN's expiry
+task automatic rtx_abort_after_fin(toe_session s);
+  int        mark;
+  int        index;
+  int        fin;
+  int        rst;
+  bit [31:0] fin_seq;
+  yl_rx_item item;
+
+  s.iss = $urandom;
+  own_open(s);
+  mark = wire_frames.size();
+  env.queue_order(s.index, 120);
+  rtx_next_data(s, mark, 2000, index);
+  fin_seq = s.iss + 1 + 120;
+  item = env.send_frame(env.peer_frame(s, TCP_ACK, s.peer_iss + 1, fin_seq), s.index);
+  rtx_wait_fcs(item);
+  env.wait_cycles(20);
+  env.close_session(s);
+  next_wire_frame(s, mark, 1000, fin);
+  while (fin >= 0 && !wire_frames[fin].flags[0]) next_wire_frame(s, fin + 1, 1000, fin);
+  if (fin < 0 || wire_frames[fin].seq != fin_seq) begin
+    env.error($sformatf("no FIN at %08x after CLOSE", fin_seq));
+    return;
+  end
+  env.abort_session(s);
+  rtx_wait_kill_rst(s, fin + 1, 1000, rst);
+  if (rst >= 0 && (wire_frames[rst].flags != (TCP_RST | TCP_ACK) || wire_frames[rst].seq != fin_seq + 1))
+    env.error($sformatf("RST %s after ABORT in FIN_WAIT_1, expected sequence %08x", wire_frames[rst].describe(),
+                        fin_seq + 1));
+  env.own_checks[s.index] = 0;
+  rtx_settle_killed(s);
+endtask
+
+task automatic reopen_after_retry_limit();
+  int unsigned picked[$];
+  toe_session  s;
+  int          rst;
+  int          mark;
+  int          events_from;
+  bit [31:0]   value;
+
+  rtx_start_monitors();
+  rtx_timers(2, 4, 2);
+  void'(pick_sessions(1, picked));
+  s = env.sessions[picked[0]];
+  s.mss      = 1460;
+  s.peer_mss = 1460;
+
+  phase("connection 1: two segments reach the retry limit behind an acknowledged one");
+  open_all(picked);
+  order_when_room(s, 200);
+  env.wait_quiet();
+  rtx_hold_peer(s);
+  mark = wire_frames.size();
+  events_from = event_codes.size();
+  repeat (2) env.queue_order(s.index, 150);
+  rtx_wait_sent(s);
+  s.expect_rst = 1;
+  s.expect_event(EVT_RESET, 0, now_cycle());
+  rtx_wait_kill_rst(s, mark, 20 * TICK_CYCLES, rst);
+  rtx_settle_killed(s);
+  if (count_events(s.index, EVT_RETRANSMIT, events_from) != 2)
+    env.error($sformatf("%0d RETRANSMIT events before the reset, RETRY_LIMIT 2",
+                        count_events(s.index, EVT_RETRANSMIT, events_from)));
+  s.rtx_allowance = s.rtx_events;
+
+  phase("connection 2: new ISS, the first order at ISS + 1");
+  s.iss = $urandom;
+  open_all(picked);
+  check_registers(picked);
+  spec_check_room(s);
+  order_when_room(s, 300);
+  env.wait_quiet();
+  if (s.segments.size() != 1 || s.segments[0].seq != s.iss + 1 || s.segments[0].sends != 1)
+    env.error($sformatf("first order of the new connection: %0d segments, first at %08x sent %0d times, ISS %08x",
+                        s.segments.size(), s.segments.size() ? s.segments[0].seq : 0,
+                        s.segments.size() ? s.segments[0].sends : 0, s.iss));
+  check_registers(picked);
+  spec_check_room(s);
+
+  phase("connection 2: backoff starts again from RTO_INIT");
+  rtx_hold_peer(s);
+  rtx_backoff_run(s, 100, rst);
+  rtx_settle_killed(s);
+  s.rtx_allowance = s.rtx_events;
+
+  phase("connection 3: ABORT with the FIN unacknowledged");
+  rtx_abort_after_fin(s);
+
+  phase("connection 4: orders, then CLOSE through TIME_WAIT");
+  s.iss = $urandom;
+  open_all(picked);
+  repeat (3) order_when_room(s, $urandom_range(s.eff_mss, 1));
+  peer_data(s, 100);
+  env.wait_quiet();
+  if (s.segments.size() == 0 || s.segments[0].seq != s.iss + 1)
+    env.error($sformatf("connection 4: first segment not at ISS + 1 (%08x)", s.iss + 1));
+  check_registers(picked);
+  close_and_wait(picked);
+  read_state(s, value);
+  if (value[3:0] != TCP_CLOSED) env.error($sformatf("state register %08x after closing", value));
+
+  // Run these cases last, so that an assertion stop in a go-back leaves the earlier checks reported
+  phase("connection 5: data acknowledged, the FIN never");
+  rtx_fin_retry_limit(s, 1);
+  phase("connection 6: data and FIN both unacknowledged");
+  rtx_fin_retry_limit(s, 0);
+  env.close_counters(counters);
+endtask
+
+// Probe answered by an ACK at snd_una
+
+task automatic probe_answer_at_snd_una();
+  int unsigned picked[$];
+  int unsigned both[$];
+  toe_session  s;
+  int          mark;
+  int          events_from;
+  int unsigned probes_before;
+  int unsigned frames_before;
+  int unsigned resent_before;
+  longint      probe_ticks[$];
+  longint      start;
+  string       line;
+  bit [15:0]   windows[6] = '{16'h4000, 16'h3000, 16'h5000, 16'h6000, 16'h6000, 16'h6000};
+
+  rtx_start_monitors();
+  rtx_timers(3, 12, 4);
+  void'(pick_sessions(1, picked));
+  s = env.sessions[picked[0]];
+  open_all(picked);
+  env.wait_quiet();
+  events_from = event_codes.size();
+
+  phase("zero window, probes answered with the same zero-window ACK");
+  s.peer_window = 0;
+  env.peer_send_ack(s);
+  env.wait_cycles(60);
+  mark = wire_frames.size();
+  probes_before = s.probes;
+  frames_before = s.data_frames;
+  env.queue_order(s.index, 200);
+  start = now_cycle();
+  while (s.probes - probes_before < 4 && now_cycle() - start < 60 * TICK_CYCLES) @(posedge env.misc.clk);
+  if (s.probes - probes_before < 4) env.error($sformatf("%0d probes in 60 ticks", s.probes - probes_before));
+  for (int i = mark; i < wire_frames.size(); i++)
+    if (wire_keys[i] == session_key(s) && probe_frame(s, wire_frames[i]))
+      probe_ticks.push_back(tick_at_or_before(wire_starts[i]));
+
+  // Check the probe intervals
+  line = "";
+  for (int i = 1; i < probe_ticks.size(); i++) begin
+    int expected;
+    int ticks;
+    expected = env.globals.rto_init << i;
+    if (expected > env.globals.rto_max) expected = env.globals.rto_max;
+    ticks = int'((probe_ticks[i] - probe_ticks[i-1]) / TICK_CYCLES);
+    line = {line, $sformatf(" %0d", ticks)};
+    if (ticks != expected && ticks != expected + 1)
+      env.error($sformatf("probe %0d came %0d ticks after probe %0d, timeout %0d", i + 1, ticks, i, expected));
+  end
+  env.note($sformatf("  %0d probes, ticks between them%s (RTO_INIT %0d, RTO_MAX %0d)", probe_ticks.size(), line,
+                     env.globals.rto_init, env.globals.rto_max));
+  if (s.data_frames != frames_before) env.error("data sent at zero window");
+
+  phase("the answer to the next probe opens the window");
+  s.peer_window = 16'hFFFF;
+  start = now_cycle();
+  while (s.data_frames == frames_before && now_cycle() - start < 20 * TICK_CYCLES) @(posedge env.misc.clk);
+  if (s.data_frames == frames_before) env.error("no data after the probe answer opened the window");
+  env.wait_quiet();
+
+  // Use a second session opened with a long RTO
+  phase("data outstanding, ACKs at snd_una that change the window");
+  rtx_timers(150, 1600, 4);
+  void'(pick_sessions(2, both));
+  if (both[0] == s.index) both[0] = both[1];
+  picked.push_back(both[0]);
+  s = env.sessions[both[0]];
+  open_all(picked[1:1]);
+  env.wait_quiet();
+  rtx_hold_peer(s);
+  resent_before = s.rtx_frames;
+  repeat (2) env.queue_order(s.index, 300);
+  rtx_wait_sent(s);
+  foreach (windows[i]) begin
+    yl_rx_item item;
+    s.peer_window = windows[i];
+    item = rtx_peer_ack(s, s.snd_una);
+    rtx_wait_fcs(item);
+    env.wait_cycles(40);
+  end
+  env.wait_cycles(400);
+  if (s.rtx_frames != resent_before)
+    env.error($sformatf("%0d segments resent after window updates and two duplicate ACKs",
+                        s.rtx_frames - resent_before));
+  s.peer_window = 16'hFFFF;
+  rtx_release_peer(s);
+  env.wait_quiet();
+
+  phase("data flows");
+  frames_before = s.data_frames;
+  repeat (4) order_when_room(s, $urandom_range(s.eff_mss, 1));
+  env.wait_quiet();
+  if (s.data_frames != frames_before + 4) env.error($sformatf("%0d of 4 orders sent", s.data_frames - frames_before));
+  foreach (picked[i])
+    if (env.sessions[picked[i]].rtx_frames != 0 || count_events(picked[i], EVT_RETRANSMIT, events_from) != 0)
+      env.error($sformatf("session %0d: %0d resends and %0d RETRANSMIT events", picked[i],
+                          env.sessions[picked[i]].rtx_frames, count_events(picked[i], EVT_RETRANSMIT, events_from)));
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Order ending at the free-space limit with a partial ACK
+
+// Acknowledged orders until the commit tail sits at a bank offset
+task automatic room_move_tail(toe_session s, int unsigned offset);
+  while (s.commit_tail[11:0] != offset[11:0]) begin
+    int unsigned length;
+    length = (offset - s.commit_tail) % 4096;
+    if (length > s.eff_mss) length = s.eff_mss;
+    order_when_room(s, length);
+    env.wait_quiet();
+  end
+endtask
+
+// Unacknowledged orders from the commit tail until the room is free bytes, then a partial ACK into the head
+task automatic room_fill(toe_session s, int unsigned free, output bit [31:0] head);
+  int unsigned total;
+  yl_rx_item   item;
+  bit [31:0]   value;
+  head  = s.commit_tail;
+  total = 4096 - free - head[3:0];
+  rtx_hold_peer(s);
+  while (total != 0) begin
+    int unsigned length;
+    length = (total > s.eff_mss) ? s.eff_mss : total;
+    env.queue_order(s.index, length);
+    total -= length;
+  end
+  rtx_wait_sent(s);
+  item = rtx_peer_ack(s, head + 100);
+  rtx_wait_fcs(item);
+  env.wait_cycles(40);
+  env.read_reg(s.session_reg(SESS_ROOM), value);
+  env.note($sformatf("  head at bank offset %03x, snd_una %0d bytes into it, ROOM %0d bytes", head[11:0], 100,
+                     value[12:0]));
+  if (value[12:0] != free || s.bank_free() != free)
+    env.error($sformatf("ROOM reads %0d with %0d bytes from the head line, model %0d, expected %0d", value[12:0],
+                        s.commit_tail - (head & ~32'd15), s.bank_free(), free));
+endtask
+
+// Every segment resent once more after an expiry, with its bytes checked by the scoreboard
+task automatic room_go_back(toe_session s);
+  int unsigned resent;
+  int unsigned live;
+  longint      start;
+  live   = s.segments.size() - env.first_live(s);
+  resent = s.rtx_frames;
+  start  = now_cycle();
+  while (s.rtx_frames < resent + live && now_cycle() - start < 12 * TICK_CYCLES) @(posedge env.misc.clk);
+  if (s.rtx_frames < resent + live)
+    env.error($sformatf("go-back resent %0d of %0d segments", s.rtx_frames - resent, live));
+  rtx_release_peer(s);
+  env.wait_quiet();
+endtask
+
+task automatic room_limit_partial_ack();
+  int unsigned picked[$];
+  toe_session  s;
+  bit [31:0]   head;
+  bit [31:0]   start;
+  int unsigned dropped;
+  int unsigned taken;
+
+  rtx_timers(6, 24, 6);
+  void'(pick_sessions(1, picked));
+  s = env.sessions[picked[0]];
+  s.mss      = 600;
+  s.peer_mss = 1460;
+  open_all(picked);
+  env.wait_quiet();
+
+  phase("room 8 bytes short of an MSS, the snd_una line would leave enough");
+  room_move_tail(s, 12'hF08);
+  room_fill(s, s.eff_mss - 8, head);
+  dropped = s.orders_dropped;
+  env.queue_order(s.index, s.eff_mss);
+  while (s.queued_bytes != 0) @(posedge env.misc.clk);
+  if (s.orders_dropped != dropped + 1) env.error("order admitted with the head line 8 bytes short of an MSS");
+  room_go_back(s);
+
+  phase("order ending at the free-space limit across the bank wrap");
+  room_move_tail(s, 12'h108);
+  room_fill(s, s.eff_mss, head);
+  taken = s.orders_taken;
+  start = s.commit_tail;
+  env.queue_order(s.index, s.eff_mss);
+  rtx_wait_sent(s);
+  if (s.orders_taken != taken + 1) env.error("order refused with room for exactly one MSS");
+  if (s.commit_tail[11:0] != (head[11:0] & 12'hFF0) || {20'd0, start[11:0]} + s.eff_mss <= 4096)
+    env.error($sformatf("the order runs from bank offset %03x to %03x, the head line starts at %03x", start[11:0],
+                        s.commit_tail[11:0], head[11:0] & 12'hFF0));
+  spec_check_room(s);
+
+  // Reread the head segment next to the new bytes
+  room_go_back(s);
+  check_registers(picked);
+  spec_check_room(s);
+  env.close_counters(counters);
+endtask
+
+// ABORT with data outstanding, the RST lost
+
+task automatic lost_rst_after_abort();
+  int unsigned picked[$];
+  toe_session  s;
+  int          mark;
+  int          rsts;
+  bit [31:0]   old_seq;
+  bit [31:0]   old_ack;
+  bit [31:0]   value;
+  yl_frame     f;
+  yl_rx_item   item;
+  int          index;
+
+  rtx_start_monitors();
+  rtx_timers(3, 12, 4);
+  void'(pick_sessions(1, picked));
+  s = env.sessions[picked[0]];
+  open_all(picked);
+  repeat (2) order_when_room(s, $urandom_range(s.eff_mss, 1));
+  env.wait_quiet();
+
+  phase("data outstanding, then the peer closes");
+  rtx_hold_peer(s);
+  env.queue_order(s.index, 300);
+  rtx_wait_sent(s);
+  f = env.peer_frame(s, TCP_FIN | TCP_ACK, s.peer_snd_nxt, s.snd_una);
+  void'(env.send_frame(f, s.index));
+  s.peer_snd_nxt += 1;
+  s.peer_state = PEER_FIN_SENT;
+  while (s.state != TCP_CLOSE_WAIT) @(posedge env.misc.clk);
+  while (s.last_ack != s.rcv_nxt) @(posedge env.misc.clk);
+
+  phase("ABORT in CLOSE_WAIT, the peer never sees the RST");
+  mark = wire_frames.size();
+  env.abort_session(s);
+  while (s.expect_rst) @(posedge env.misc.clk);
+  old_seq = s.peer_snd_nxt;
+  old_ack = s.peer_rcv_nxt;
+  env.wait_cycles(20);
+  read_state(s, value);
+  if (value[3:0] != TCP_CLOSED) env.error($sformatf("state register %08x after ABORT", value));
+
+  // Send what the peer sends while it still holds the connection
+  for (int i = 0; i < 4; i++) begin
+    if (i % 2) f = env.peer_frame(s, TCP_FIN | TCP_ACK, old_seq - 1, old_ack);
+    else f = env.peer_frame(s, TCP_ACK, old_seq, old_ack);
+    item = env.send_frame(f, -1, RX_NO_MATCH);
+    env.rx_drop_expect[RXDROP_NO_MATCH]++;
+    env.wait_cycles(2 * TICK_CYCLES);
+  end
+  env.wait_cycles(8 * TICK_CYCLES);
+  rsts = 0;
+  for (int i = mark; i < wire_frames.size(); i++) begin
+    if (wire_keys[i] != session_key(s)) continue;
+    if (wire_frames[i].flags == (TCP_RST | TCP_ACK)) rsts++;
+    else env.error($sformatf("session %0d sent %s after its ABORT", s.index, wire_frames[i].describe()));
+  end
+  if (rsts != 1) env.error($sformatf("%0d RSTs for one ABORT", rsts));
+
+  phase("OPEN on the same 4-tuple, cleared through the peer's challenge ACK");
+  env.own_checks[s.index] = 1;
+  s.rtx_allowance++;
+  s.iss = $urandom;
+  if (s.iss + 1 == old_ack) s.iss += 2;
+  mark = wire_frames.size();
+  env.open_session(s);
+  next_wire_frame(s, mark, 3000, index);
+  if (index < 0) begin
+    env.error("no SYN after the OPEN");
+    return;
+  end
+  if (wire_frames[index].flags != TCP_SYN || wire_frames[index].seq != s.iss)
+    env.error($sformatf("first frame after the OPEN %s, expected a SYN at %08x", wire_frames[index].describe(), s.iss));
+  void'(env.send_frame(env.peer_frame(s, TCP_ACK, old_seq, old_ack), s.index));
+  next_wire_frame(s, index + 1, 3000, index);
+  if (index < 0) begin
+    env.error("no answer to the challenge ACK");
+    return;
+  end
+  if (wire_frames[index].flags != TCP_RST || wire_frames[index].seq != old_ack)
+    env.error($sformatf("answer to the challenge ACK %s, expected an RST at %08x without ACK",
+                        wire_frames[index].describe(), old_ack));
+
+  // Answer the SYN sent again
+  next_wire_frame(s, index + 1, (env.globals.rto_init + 3) * TICK_CYCLES, index);
+  if (index < 0 || wire_frames[index].flags != TCP_SYN || wire_frames[index].seq != s.iss) begin
+    env.error($sformatf("after the RST, %s, expected the SYN again", (index < 0) ? "nothing" :
+                        wire_frames[index].describe()));
+    return;
+  end
+  s.snd_nxt      = s.iss + 1;
+  s.peer_rcv_nxt = s.iss + 1;
+  s.peer_snd_nxt = s.peer_iss + 1;
+  s.peer_snd_una = s.peer_iss;
+  s.expect_event(EVT_ESTABLISHED, 0, now_cycle());
+  env.peer_send_syn_ack(s);
+  next_wire_frame(s, index + 1, 3000, index);
+  if (index < 0 || wire_frames[index].flags != TCP_ACK || wire_frames[index].ack != s.peer_iss + 1) begin
+    env.error($sformatf("answer to the SYN-ACK %s", (index < 0) ? "missing" : wire_frames[index].describe()));
+    return;
+  end
+
+  // Hand the session back to the scoreboard
+  s.state      = TCP_ESTABLISHED;
+  s.rcv_nxt    = s.peer_iss + 1;
+  s.snd_una    = s.iss + 1;
+  s.right_edge = s.iss + 1 + s.peer_window;
+  s.eff_mss    = (s.peer_mss < s.mss) ? s.peer_mss : s.mss;
+  s.peer_shift = s.peer_sends_wscale ? ((s.peer_shift_option > 14) ? 14 : s.peer_shift_option) : 0;
+  s.ack_valid  = 1;
+  s.last_ack   = s.rcv_nxt;
+  s.peer_state = PEER_OPEN;
+  s.peer_silent = 0;
+  s.ack_policy = ACK_AT_ONCE;
+  while (env.has_event(s, EVT_ESTABLISHED)) @(posedge env.misc.clk);
+  env.own_checks[s.index] = 0;
+
+  phase("orders on the new connection");
+  repeat (3) order_when_room(s, $urandom_range(s.eff_mss, 1));
+  peer_data(s, 64);
+  env.wait_quiet();
+  if (s.segments.size() == 0 || s.segments[0].seq != s.iss + 1)
+    env.error($sformatf("first segment of the new connection not at ISS + 1 (%08x)", s.iss + 1));
+  check_registers(picked);
+  close_and_wait(picked);
+  env.close_counters(counters);
+endtask
+
+// Exponential backoff up to RTO_MAX and the retry limit
+
+task automatic rto_backoff();
+  int unsigned picked[$];
+  toe_session  s;
+  int          rst;
+  int          events_from;
+  int unsigned limits[2] = '{5, 3};
+  int unsigned maxima[2] = '{6, 16};
+
+  rtx_start_monitors();
+  void'(pick_sessions(1, picked));
+  s = env.sessions[picked[0]];
+  foreach (limits[t]) begin
+    rtx_timers(2, maxima[t], limits[t]);
+    phase($sformatf("RTO_INIT 2, RTO_MAX %0d, RETRY_LIMIT %0d", maxima[t], limits[t]));
+    s.iss = $urandom;
+    open_all(picked);
+    env.wait_quiet();
+    rtx_hold_peer(s);
+    events_from = event_codes.size();
+    rtx_backoff_run(s, 80, rst);
+    rtx_settle_killed(s);
+    if (count_events(s.index, EVT_RETRANSMIT, events_from) != limits[t] ||
+        count_events(s.index, EVT_RESET, events_from) != 1)
+      env.error($sformatf("RETRANSMIT %0d and RESET %0d events, expected %0d and 1",
+                          count_events(s.index, EVT_RETRANSMIT, events_from),
+                          count_events(s.index, EVT_RESET, events_from), limits[t]));
+    if ((rtx_event_reason(s.index, EVT_RETRANSMIT, events_from) & 8'h03) != 8'h01)
+      env.error($sformatf("RETRANSMIT reason %02x after timeouts only", rtx_event_reason(s.index, EVT_RETRANSMIT,
+                                                                                         events_from)));
+    s.rtx_allowance = s.rtx_events;
+  end
+  env.close_counters(counters);
+endtask
+
+// RTO_INIT written while the session is open
+
+// Expiry tick of a lone segment that the peer never acknowledges, checked against RTO_INIT
+task automatic rto_lone_expiry(toe_session s, string when);
+  int index;
+  int resend;
+  int number;
+  rtx_hold_peer(s);
+  rtx_send_lone(s, 64, index);
+  if (index < 0) return;
+  rtx_next_data(s, index + 1, (env.globals.rto_max + 4) * TICK_CYCLES, resend);
+  if (resend < 0) begin
+    env.error($sformatf("%s: no resend", when));
+  end else begin
+    number = rtx_tick_number(wire_ends[index], wire_starts[resend]);
+    env.note($sformatf("  %s: resent after tick %0d, RTO_INIT %0d", when, number, env.globals.rto_init));
+    if (number != env.globals.rto_init && number != env.globals.rto_init + 1)
+      env.error($sformatf("%s: resent after tick %0d from the first send, RTO_INIT %0d", when, number,
+                          env.globals.rto_init));
+  end
+  rtx_release_peer(s);
+  env.wait_quiet();
+endtask
+
+task automatic rto_register_change();
+  int unsigned picked[$];
+  toe_session  s;
+
+  rtx_start_monitors();
+  rtx_timers(30, 60, 4);
+  void'(pick_sessions(1, picked));
+  s = env.sessions[picked[0]];
+  open_all(picked);
+  env.wait_quiet();
+
+  phase("RTO_INIT from 30 to 2 ticks with the session open and idle");
+  rtx_timers(2, 60, 4);
+  env.wait_cycles(300);
+  rto_lone_expiry(s, "first segment after the write");
+
+  phase("the next segment, after an ACK has advanced snd_una");
+  rto_lone_expiry(s, "segment after an acknowledged one");
+
+  phase("RTO_INIT back to 30 ticks");
+  rtx_timers(30, 60, 4);
+  env.wait_cycles(300);
+  rto_lone_expiry(s, "first segment after the second write");
+  rto_lone_expiry(s, "segment after an acknowledged one");
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Fast retransmit on the third duplicate ACK, once
+
+task automatic fast_retransmit_once();
+  int unsigned picked[$];
+  toe_session  s;
+  int          events_from;
+  int          mark;
+  bit [31:0]   seqs[3];
+  int unsigned lengths[3];
+
+  rtx_start_monitors();
+  rtx_timers(150, 1600, 4);
+  void'(pick_sessions(1, picked));
+  s = env.sessions[picked[0]];
+  open_all(picked);
+  env.wait_quiet();
+
+  rtx_hold_peer(s);
+  events_from = event_codes.size();
+  foreach (lengths[i]) lengths[i] = $urandom_range(s.eff_mss, 16);
+  seqs[0] = s.commit_tail;
+  seqs[1] = seqs[0] + lengths[0];
+  seqs[2] = seqs[1] + lengths[1];
+  mark = wire_frames.size();
+  foreach (lengths[i]) env.queue_order(s.index, lengths[i]);
+  rtx_wait_sent(s);
+
+  // Acknowledge the first segment, then the second
+  for (int round = 0; round < 2; round++) begin
+    yl_rx_item item;
+    longint    third;
+    int        from;
+    int        resends;
+    bit [31:0] una;
+    una = seqs[round + 1];
+    phase($sformatf("ACK to %08x, then six duplicates", una));
+    from = wire_frames.size();
+    item = rtx_peer_ack(s, una);
+    rtx_wait_fcs(item);
+    env.wait_cycles(30);
+    for (int dup = 0; dup < 6; dup++) begin
+      item = rtx_peer_ack(s, una);
+      rtx_wait_fcs(item);
+      if (dup == 1) begin
+        env.wait_cycles(60);
+        if (rtx_count_frames(s, from, una, lengths[round + 1], 0, now_cycle()) != 0)
+          env.error("segment resent after two duplicate ACKs");
+      end
+      if (dup == 2) third = item.fcs_cycle;
+      env.wait_cycles(40);
+    end
+    env.wait_cycles(300);
+    resends = 0;
+    for (int i = from; i < wire_frames.size(); i++) begin
+      if (wire_keys[i] != session_key(s) || wire_frames[i].payload.size() == 0) continue;
+      if (wire_frames[i].seq != una || wire_starts[i] <= third)
+        env.error($sformatf("%s resent at cycle %0d, third duplicate ACK at %0d, head %08x",
+                            wire_frames[i].describe(), wire_starts[i], third, una));
+      resends++;
+    end
+    if (resends != 1) env.error($sformatf("round %0d: %0d resends for six duplicate ACKs", round, resends));
+  end
+
+  phase("duplicates with nothing outstanding");
+  rtx_release_peer(s);
+  env.wait_quiet();
+  mark = wire_frames.size();
+  repeat (4) begin
+    yl_rx_item item;
+    item = rtx_peer_ack(s, s.snd_una);
+    rtx_wait_fcs(item);
+    env.wait_cycles(30);
+  end
+  env.wait_cycles(300);
+  for (int i = mark; i < wire_frames.size(); i++)
+    if (wire_keys[i] == session_key(s))
+      env.error($sformatf("session %0d sent %s with nothing outstanding", s.index, wire_frames[i].describe()));
+  if (count_events(s.index, EVT_RETRANSMIT, events_from) != 2)
+    env.error($sformatf("%0d RETRANSMIT events for two fast retransmits",
+                        count_events(s.index, EVT_RETRANSMIT, events_from)));
+  if ((rtx_event_reason(s.index, EVT_RETRANSMIT, events_from) & 8'h03) != 8'h02)
+    env.error($sformatf("RETRANSMIT reason %02x after fast retransmits only",
+                        rtx_event_reason(s.index, EVT_RETRANSMIT, events_from)));
+  check_registers(picked);
+  env.close_counters(counters);
 endtask
