@@ -7,7 +7,7 @@ configuration of each of the 32 sessions, the session commands, read-only
 session state and the statistics counters, and it passes template writes to
 the frame builder. The C header ``sw/yl_toe_regs.h`` gives every address,
 field position and value on this page under the same names with a ``YL_``
-prefix.
+prefix, and the width of every field (names ending in ``_W``).
 
 Access rules
 ------------
@@ -93,7 +93,8 @@ every session is CLOSED, because open sessions may have taken copies.
      - [19:16]
      - RW
      - 0
-     - Window scale sent in the SYN
+     - Window scale sent in the SYN, for every session without WSCALE_EN.
+       A value above 14 is sent and used as 14
    * - 0x0014
      - IP_TTL
      - [7:0]
@@ -192,6 +193,25 @@ broke the rule, while the rest of the packet is drained.
        all ones on a beat before the last or not contiguous from lane 0 on the
        last beat
 
+A second block of counters counts the ARM_REFUSED events by reason. Like the
+others, they are read only, count from zero after reset and wrap at 2^32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Counts
+   * - 0x0180 + 4 * (r - 1)
+     - ARM_REFUSED (r = 1 to 12)
+     - ARM_REFUSED events whose reason is the ``refuse_e`` value ``r``
+
+Each event is counted as its unit raises it, before any merge in the event
+queue, so a counter already includes every event delivered on ``evt_*``. The
+disarms that the block reports as ARM_REFUSED events are counted too. Read
+these counters for exact figures per reason, because a merged ARM_REFUSED
+event carries the OR of several reason values.
+
 Session registers
 -----------------
 
@@ -263,6 +283,20 @@ them at any time.
      - RW
      - 1460
      - MSS sent in the SYN
+   * -
+     -
+     - [19:16]
+     - RW
+     - 0
+     - WSCALE, the session's own window scale. A value above 14 is sent and
+       used as 14
+   * -
+     -
+     - [20]
+     - RW
+     - 0
+     - WSCALE_EN, send WSCALE in the SYN and scale the receive window by it
+       instead of the global shift in RCV_WND
    * - 0x1C
      - ISS
      - [31:0]
@@ -454,7 +488,7 @@ Error responses
    * - Any write with a ``WSTRB`` bit clear
      - SLVERR, no effect
    * - Read or write of an address not listed on this page (0x002C to 0x00FF,
-       0x0148 to 0x0FFF, 0x1800 to 0x2FFF, descriptor offsets 0x18 and 0x1C,
+       0x0148 to 0x017F, 0x01B0 to 0x0FFF, 0x1800 to 0x2FFF, descriptor offsets 0x18 and 0x1C,
        0x3200 to 0x3FFF, 0x5000 to 0xFFFF)
      - SLVERR, read data zero
    * - Write to ID, STATUS, a counter or a read-only session register

@@ -97,6 +97,7 @@ module yl_host
   logic [NumSessions-1:0] evt_final_pend;
   logic                   egr_busy;
   evt_t                   order_drop     [2];
+  evt_t                   unit_evt       [3];
   evt_t                   evt_in         [5];
 
   yl_host_regs #(
@@ -139,7 +140,8 @@ module yl_host
       .rx_frame_i      (rx_frame_i),
       .tx_frame_i      (tx_frame_i),
       .rx_drop_i       (rx_drop_i),
-      .order_drop_i    (order_drop)
+      .order_drop_i    (order_drop),
+      .unit_evt_i      (unit_evt)
   );
 
   yl_host_ingress #(
@@ -187,11 +189,14 @@ module yl_host
   );
 
   // Event sources, any of them may fire in the same cycle
-  assign evt_in[0] = tcp_evt_i;
-  assign evt_in[1] = rtx_evt_i;
-  assign evt_in[2] = spec_evt_i;
-  assign evt_in[3] = order_drop[0];
-  assign evt_in[4] = order_drop[1];
+  assign unit_evt[0] = tcp_evt_i;
+  assign unit_evt[1] = rtx_evt_i;
+  assign unit_evt[2] = spec_evt_i;
+  assign evt_in[0]   = tcp_evt_i;
+  assign evt_in[1]   = rtx_evt_i;
+  assign evt_in[2]   = spec_evt_i;
+  assign evt_in[3]   = order_drop[0];
+  assign evt_in[4]   = order_drop[1];
 
   yl_host_events #(
       .NumSessions(NumSessions),

@@ -91,15 +91,6 @@ module yl_host_ingress
     return kill.valid && kill.session == session;
   endfunction
 
-  // Fold a 32-bit word sum to 16 bits with end-around carry
-  function automatic csum_t fold(logic [31:0] acc);
-    logic [16:0] plain;
-    logic [15:0] plus_one;
-    plain    = {1'b0, acc[31:16]} + {1'b0, acc[15:0]};
-    plus_one = acc[31:16] + acc[15:0] + 16'd1;
-    return plain[16] ? plus_one[15:0] : plain[15:0];
-  endfunction
-
   // Enable the port one cycle after reset
   logic en_q;
 
@@ -551,7 +542,7 @@ module yl_host_ingress
           session: k2_q.session,
           seq: k2_q.seq,
           len: k2_q.len,
-          sum: fold(acc_q)
+          sum: csum_add(acc_q[31:16], acc_q[15:0])
       };
       finish_q.valid <= finish;
       finish_q.session <= k2_q.session;

@@ -55,17 +55,31 @@ module yl_host_regs
     input logic                    rx_frame_i,
     input logic                    tx_frame_i,
     input logic [NUM_RX_DROPS-1:0] rx_drop_i,
-    input evt_t                    order_drop_i[2]
+    input evt_t                    order_drop_i[2],
+    input evt_t                    unit_evt_i  [3]
 );
 
   localparam int unsigned NumOrderDrops = 4;
   localparam int unsigned CounterW = 32;
+
+  // Check that every register field holds the value behind it
+  localparam int unsigned StateW = $bits(tcp_state_e);
+  localparam int unsigned CmdW = $bits(cmd_op_e);
+  localparam int unsigned RefuseW = $bits(refuse_e);
+  localparam bit FieldsFit = ROOM_BYTES_W == FREE_W && ROOM_RECORDS_W == RECORD_W + 1 &&
+      STATE_CONN_W == StateW && CMD_W == CmdW && NUM_ARM_REFUSALS < 2 ** RefuseW &&
+      int'(REG_REFUSED_BASE) >= int'(REG_CNT_BASE) + 4 * NUM_COUNTERS;
+
+  if (!FieldsFit) begin : g_bad_field
+    $error("register field narrower than its value, or counter blocks overlap");
+  end
 
   // Address decode
   typedef enum logic [2:0] {
     AREA_NONE,
     AREA_GLOBAL,
     AREA_COUNTER,
+    AREA_REFUSED,
     AREA_SESSION,
     AREA_TPL_DESC,
     AREA_TPL_DATA
@@ -108,6 +122,8 @@ module yl_host_regs
   localparam int unsigned SW_SND_WND = int'(SESS_SND_WND) / 4;
   localparam int unsigned SW_PEER = int'(SESS_PEER) / 4;
 
+  localparam int unsigned RefusedEnd = int'(REG_REFUSED_BASE) + 4 * NUM_ARM_REFUSALS;
+  localparam int unsigned RefusedWord = int'(REG_REFUSED_BASE[7:2]);
   localparam int unsigned SessEnd = int'(SESS_BASE) + NumSessions * SESS_STRIDE;
   localparam int unsigned DescEnd = int'(TPL_DESC_BASE) + NUM_TEMPLATES * TPL_DESC_STRIDE;
   localparam int unsigned DataEnd = int'(TPL_DATA_BASE) + NUM_TEMPLATES * TPL_DATA_STRIDE;
@@ -125,6 +141,8 @@ module yl_host_regs
       end
     end else if (a < int'(REG_CNT_BASE) + 4 * NUM_COUNTERS) begin
       result.area = AREA_COUNTER;
+    end else if (a >= int'(REG_REFUSED_BASE) && a < RefusedEnd) begin
+      result.area = AREA_REFUSED;
     end else if (a >= int'(SESS_BASE) && a < SessEnd) begin
       result.area = AREA_SESSION;
       result.word = {2'b00, addr[5:2]};
@@ -368,6 +386,10 @@ module yl_host_regs
           resv_limit: resv_limit_q
       };
 
+  // Own window scale of each session, sent instead of the global one when enabled
+  logic [    NumSessions-1:0] wscale_en_q;
+  logic [RCV_WND_SCALE_W-1:0] wscale_q    [NumSessions];
+
   // Session configuration, one array per field
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,12 +403,14 @@ module yl_host_regs
         remote_port_q[s] <= '0;
         mss_q[s]         <= RESET_SESS_MSS;
         iss_q[s]         <= '0;
+        wscale_en_q[s]   <= 1'b0;
+        wscale_q[s]      <= '0;
       end
     end else if (wr_go && wr_ok && wr_cfg) begin
       unique case (int'(wr_dec.word))
-        SW_MAC_LO: remote_mac_q[wr_dec.session][31:0] <= w_data_q;
-        SW_MAC_HI: remote_mac_q[wr_dec.session][47:32] <= w_data_q[15:0];
-        SW_LOCAL_IP: local_ip_q[wr_dec.session] <= w_data_q;
+        SW_MAC_LO:    remote_mac_q[wr_dec.session][31:0] <= w_data_q;
+        SW_MAC_HI:    remote_mac_q[wr_dec.session][47:32] <= w_data_q[15:0];
+        SW_LOCAL_IP:  local_ip_q[wr_dec.session] <= w_data_q;
         SW_REMOTE_IP: remote_ip_q[wr_dec.session] <= w_data_q;
         SW_PORTS: begin
           local_port_q[wr_dec.session]  <= w_data_q[15:0];
@@ -396,9 +420,13 @@ module yl_host_regs
           vlan_tci_q[wr_dec.session] <= w_data_q[15:0];
           vlan_en_q[wr_dec.session]  <= w_data_q[VLAN_EN_BIT];
         end
-        SW_MSS: mss_q[wr_dec.session] <= w_data_q[15:0];
-        SW_ISS: iss_q[wr_dec.session] <= w_data_q;
-        default: ;
+        SW_MSS: begin
+          mss_q[wr_dec.session]       <= w_data_q[15:0];
+          wscale_q[wr_dec.session]    <= w_data_q[MSS_WSCALE_LSB+:RCV_WND_SCALE_W];
+          wscale_en_q[wr_dec.session] <= w_data_q[MSS_WSCALE_EN_BIT];
+        end
+        SW_ISS:       iss_q[wr_dec.session] <= w_data_q;
+        default:      ;
       endcase
     end
   end
@@ -413,7 +441,9 @@ module yl_host_regs
             local_port: local_port_q[s],
             remote_port: remote_port_q[s],
             mss: mss_q[s],
-            iss: iss_q[s]
+            iss: iss_q[s],
+            wscale_en: wscale_en_q[s],
+            rcv_wscale: wscale_q[s]
         };
   end
 
@@ -428,6 +458,38 @@ module yl_host_regs
         end else if (cmd_q.valid && cmd_q.op == CMD_OPEN && int'(cmd_q.session) == s) begin
           open_pend_q[s] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // Sort ARM_REFUSED events by reason, counter r holds reason r + 1
+  logic [1:0] refused_d[NUM_ARM_REFUSALS];
+  logic [1:0] refused_q[NUM_ARM_REFUSALS];
+  logic [CounterW-1:0] refused_count_q[NUM_ARM_REFUSALS];
+
+  always_comb begin
+    for (int r = 0; r < NUM_ARM_REFUSALS; r++) begin
+      refused_d[r] = '0;
+      for (int i = 0; i < 3; i++) begin
+        if (unit_evt_i[i].valid && unit_evt_i[i].code == EVT_ARM_REFUSED &&
+            int'(unit_evt_i[i].reason) == r + 1) begin
+          refused_d[r] = refused_d[r] + 2'd1;
+        end
+      end
+    end
+  end
+
+  // Count refusals, the sort is registered to keep its compare off the adders
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NUM_ARM_REFUSALS; r++) begin
+        refused_q[r]       <= '0;
+        refused_count_q[r] <= '0;
+      end
+    end else begin
+      refused_q <= refused_d;
+      for (int r = 0; r < NUM_ARM_REFUSALS; r++) begin
+        refused_count_q[r] <= refused_count_q[r] + CounterW'(refused_q[r]);
       end
     end
   end
@@ -473,6 +535,7 @@ module yl_host_regs
   logic         [           31:0] rd_global;
   logic         [           31:0] rd_session;
   logic         [           31:0] rd_counter;
+  logic         [           31:0] rd_refused;
 
   assign s_axil_arready_o = en_q && !ar_valid_q;
   assign s_axil_rvalid_o  = rvalid_q;
@@ -515,6 +578,15 @@ module yl_host_regs
     end
   end
 
+  always_comb begin
+    rd_refused = '0;
+    for (int r = 0; r < NUM_ARM_REFUSALS; r++) begin
+      if (int'(rd_dec_q.word) == RefusedWord + r) begin
+        rd_refused = refused_count_q[r];
+      end
+    end
+  end
+
   // Session words
   always_comb begin
     int unsigned s;
@@ -540,7 +612,11 @@ module yl_host_regs
           rd_session[15:0] = vlan_tci_q[s];
           rd_session[VLAN_EN_BIT] = vlan_en_q[s];
         end
-        SW_MSS: rd_session[15:0] = mss_q[s];
+        SW_MSS: begin
+          rd_session[15:0] = mss_q[s];
+          rd_session[MSS_WSCALE_LSB+:RCV_WND_SCALE_W] = wscale_q[s];
+          rd_session[MSS_WSCALE_EN_BIT] = wscale_en_q[s];
+        end
         SW_ISS: rd_session = iss_q[s];
         SW_STATE: begin
           rd_session[3:0] = rd_status.state;
@@ -584,6 +660,10 @@ module yl_host_regs
       AREA_COUNTER: begin
         rd_ok   = 1'b1;
         rd_data = rd_counter;
+      end
+      AREA_REFUSED: begin
+        rd_ok   = 1'b1;
+        rd_data = rd_refused;
       end
       AREA_SESSION: begin
         rd_ok   = int'(rd_dec_q.word) != SW_CMD;

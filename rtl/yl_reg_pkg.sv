@@ -28,6 +28,10 @@ package yl_reg_pkg;
   localparam int unsigned CNT_ORDER_DROP_BASE = 14;
   localparam int unsigned NUM_COUNTERS      = 18;
 
+  // ARM_REFUSED counters, read only, one for each nonzero refusal reason
+  localparam logic [15:0] REG_REFUSED_BASE  = 16'h0180;
+  localparam int unsigned NUM_ARM_REFUSALS  = 12;
+
   // Session registers, one block of 64 bytes a session
   localparam logic [15:0] SESS_BASE         = 16'h1000;
   localparam int unsigned SESS_STRIDE       = 64;
@@ -77,8 +81,16 @@ package yl_reg_pkg;
   // Session room register
   localparam int unsigned ROOM_RECORDS_LSB  = 16;
 
+  // Session MSS register, the window scale is used only with its enable bit set
+  localparam int unsigned MSS_WSCALE_LSB    = 16;
+  localparam int unsigned MSS_WSCALE_EN_BIT = 20;
+
   // Session peer register
   localparam int unsigned PEER_WSCALE_LSB   = 16;
+
+  // RETRANSMIT event reason bits
+  localparam int unsigned EVT_RTX_TIMEOUT_BIT = 0;
+  localparam int unsigned EVT_RTX_FAST_BIT  = 1;
 
   // Command values
   localparam logic [1:0] CMD_VALUE_OPEN     = 2'd1;
@@ -97,6 +109,26 @@ package yl_reg_pkg;
   localparam int unsigned TPL_FIELD_STRIDE  = 4;
   localparam int unsigned TPL_DESC_WORDS    = 6;
   localparam int unsigned TPL_WR_DATA_BIT   = 12;
+
+  // Field widths, each field starts at bit 0 or at its LSB above
+  localparam int unsigned MAC_HI_W          = 16;
+  localparam int unsigned RCV_WND_W         = 16;
+  localparam int unsigned RCV_WND_SCALE_W   = 4;
+  localparam int unsigned IP_TTL_W          = 8;
+  localparam int unsigned TIMER_W           = 16;
+  localparam int unsigned RETRY_LIMIT_W     = 4;
+  localparam int unsigned PORT_W            = 16;
+  localparam int unsigned VLAN_TCI_W        = 16;
+  localparam int unsigned MSS_W             = 16;
+  localparam int unsigned CMD_W             = 2;
+  localparam int unsigned STATE_CONN_W      = 4;
+  localparam int unsigned ROOM_BYTES_W      = 13;
+  localparam int unsigned ROOM_RECORDS_W    = 6;
+  localparam int unsigned PEER_MSS_W        = 16;
+  localparam int unsigned PEER_WSCALE_W     = 4;
+  localparam int unsigned DESC_LEN_W        = 9;
+  localparam int unsigned FIELD_OFFSET_W    = 8;
+  localparam int unsigned FIELD_WIDTH_W     = 4;
 
   // Reset values
   localparam logic [15:0] RESET_RCV_WND     = 16'd65535;

@@ -4,6 +4,8 @@
 #define YL_TOE_REGS_H
 
 #define YL_ID_VALUE                0x594C0100u
+#define YL_AXIL_ADDR_W             16u
+#define YL_AXIL_DATA_W             32u
 
 /* Global registers */
 #define YL_REG_ID                  0x0000u
@@ -35,6 +37,11 @@
 #define YL_CNT_ORDER_DROP_BASE     14u
 #define YL_NUM_COUNTERS            18u
 
+/* ARM_REFUSED counters, read only, reason 1 to YL_NUM_ARM_REFUSALS */
+#define YL_REG_REFUSED_BASE        0x0180u
+#define YL_REG_REFUSED(reason)     (YL_REG_REFUSED_BASE + 4u * ((reason) - 1u))
+#define YL_NUM_ARM_REFUSALS        12u
+
 /* Receive drop reasons, counter YL_CNT_RX_DROP_BASE + reason */
 #define YL_RXDROP_FCS              0u
 #define YL_RXDROP_ERROR            1u
@@ -55,6 +62,21 @@
 #define YL_ODROP_SPEC              1u
 #define YL_ODROP_ROOM              2u
 #define YL_ODROP_OVERMSS           3u
+
+/* Refusal reasons, also the ARM_REFUSED event reason */
+#define YL_REFUSE_NONE             0u
+#define YL_REFUSE_NOT_ESTAB        1u
+#define YL_REFUSE_CLOSE_PEND       2u
+#define YL_REFUSE_SPEC_BUSY        3u
+#define YL_REFUSE_UNSENT           4u
+#define YL_REFUSE_INGRESS_OPEN     5u
+#define YL_REFUSE_TEMPLATE         6u
+#define YL_REFUSE_WINDOW           7u
+#define YL_REFUSE_ROOM             8u
+#define YL_REFUSE_RETRANSMIT       9u
+#define YL_REFUSE_NOT_ARMED        10u
+#define YL_REFUSE_TOO_LATE         11u
+#define YL_REFUSE_BAD_FIELD        12u
 
 /* Session registers */
 #define YL_NUM_SESSIONS            32u
@@ -83,6 +105,8 @@
 #define YL_VLAN_EN_BIT             16u
 #define YL_ROOM_RECORDS_LSB        16u
 #define YL_PEER_WSCALE_LSB         16u
+#define YL_MSS_WSCALE_LSB          16u
+#define YL_MSS_WSCALE_EN_BIT       20u
 
 /* Session state register */
 #define YL_STATE_ARMED_BIT         8u
@@ -117,6 +141,10 @@
 #define YL_EVT_CLOSED              5u
 #define YL_EVT_RESET               6u
 
+/* RETRANSMIT event reason bits */
+#define YL_EVT_RTX_TIMEOUT_BIT     0u
+#define YL_EVT_RTX_FAST_BIT        1u
+
 /* Templates */
 #define YL_NUM_TEMPLATES           16u
 #define YL_TPL_DESC_BASE           0x3000u
@@ -132,6 +160,27 @@
 #define YL_FIELD_OFFSET_LSB        0u
 #define YL_FIELD_WIDTH_LSB         8u
 #define YL_FIELD_EN_BIT            15u
+#define YL_TPL_DESC_WORDS          6u
+
+/* Field widths, each field starts at bit 0 or at its LSB above */
+#define YL_MAC_HI_W                16u
+#define YL_RCV_WND_W               16u
+#define YL_RCV_WND_SCALE_W         4u
+#define YL_IP_TTL_W                8u
+#define YL_TIMER_W                 16u
+#define YL_RETRY_LIMIT_W           4u
+#define YL_PORT_W                  16u
+#define YL_VLAN_TCI_W              16u
+#define YL_MSS_W                   16u
+#define YL_CMD_W                   2u
+#define YL_STATE_CONN_W            4u
+#define YL_ROOM_BYTES_W            13u
+#define YL_ROOM_RECORDS_W          6u
+#define YL_PEER_MSS_W              16u
+#define YL_PEER_WSCALE_W           4u
+#define YL_DESC_LEN_W              9u
+#define YL_FIELD_OFFSET_W          8u
+#define YL_FIELD_WIDTH_W           4u
 
 /* Reset values */
 #define YL_RESET_RCV_WND           65535u

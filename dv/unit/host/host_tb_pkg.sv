@@ -113,6 +113,7 @@ package host_tb_pkg;
     bit counters_run = 0;
     bit counters_pause = 0;
     int unsigned counter_model[NUM_COUNTERS];
+    int unsigned refused_model[NUM_ARM_REFUSALS];
 
     function new(virtual host_if vif);
       this.vif = vif;
@@ -152,6 +153,9 @@ package host_tb_pkg;
       inject_spec.delete();
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         counter_model[i] = 0;
+      end
+      foreach (refused_model[r]) begin
+        refused_model[r] = 0;
       end
     endfunction
 
@@ -343,6 +347,12 @@ package host_tb_pkg;
           injected[e[i].session][e[i].code]++;
           injected_reason[e[i].session][e[i].code] |= e[i].reason;
         end
+
+        // Count refusals by reason, whatever the run state of the other counters
+        if (e[i].valid && e[i].code == EVT_ARM_REFUSED && e[i].reason >= 1 &&
+            e[i].reason <= NUM_ARM_REFUSALS) begin
+          refused_model[e[i].reason-1]++;
+        end
       end
     endfunction
   endclass
@@ -484,8 +494,9 @@ package host_tb_pkg;
 
     function logic [31:0] sess_mask(int word);
       case (word)
-        1, 6: return 32'h0000_FFFF;
+        1: return 32'h0000_FFFF;
         5: return 32'h0001_FFFF;
+        6: return 32'h001F_FFFF;
         default: return 32'hFFFF_FFFF;
       endcase
     endfunction
@@ -606,6 +617,9 @@ package host_tb_pkg;
         end else begin
           data = stub.counter_model[i];
         end
+      end else if (a >= int'(REG_REFUSED_BASE) && a < int'(REG_REFUSED_BASE) + 4 * NUM_ARM_REFUSALS)
+      begin
+        data = stub.refused_model[(a-int'(REG_REFUSED_BASE))/4];
       end else if (a >= int'(SESS_BASE) && a < int'(SESS_BASE) + NS * 64) begin
         int s;
         int w;
@@ -655,7 +669,9 @@ package host_tb_pkg;
             c.local_ip != sess_word[s][2] || c.remote_ip != sess_word[s][3] ||
             c.local_port != sess_word[s][4][15:0] || c.remote_port != sess_word[s][4][31:16] ||
             c.vlan_tci != sess_word[s][5][15:0] || c.vlan_en != sess_word[s][5][16] ||
-            c.mss != sess_word[s][6][15:0] || c.iss != sess_word[s][7]) begin
+            c.mss != sess_word[s][6][15:0] || c.iss != sess_word[s][7] ||
+            c.rcv_wscale != sess_word[s][6][MSS_WSCALE_LSB+:4] ||
+            c.wscale_en != sess_word[s][6][MSS_WSCALE_EN_BIT]) begin
           fail($sformatf("sess_cfg_o[%0d] differs from the register model", s));
         end
       end
@@ -671,10 +687,28 @@ package host_tb_pkg;
     int unsigned got[NS][NUM_EVT_CODES];
     logic [7:0] got_reason[NS][NUM_EVT_CODES];
     evt_out_t log[$];
+    int unsigned beats_of[NUM_EVT_CODES];
+    int unsigned merged_of[NUM_EVT_CODES];
+    int unsigned saturated_of[NUM_EVT_CODES];
 
     function new(virtual host_if vif);
       this.vif = vif;
+      foreach (beats_of[c]) begin
+        beats_of[c] = 0;
+        merged_of[c] = 0;
+        saturated_of[c] = 0;
+      end
       clear();
+    endfunction
+
+    // Print the cover counts of every code
+    function void report_covers();
+      for (int c = 0; c < NUM_EVT_CODES; c++) begin
+        evt_code_e code;
+        code = evt_code_e'(c);
+        $display("  cover event %s %0d", code.name(), beats_of[c]);
+        $display("  cover event merged %s %0d", code.name(), merged_of[c]);
+      end
     endfunction
 
     function void clear();
@@ -696,6 +730,13 @@ package host_tb_pkg;
         got[vif.evt.session][vif.evt.code] += vif.evt.count;
         got_reason[vif.evt.session][vif.evt.code] |= vif.evt.reason;
         log.push_back(vif.evt);
+        beats_of[vif.evt.code]++;
+        if (vif.evt.count > 1) begin
+          merged_of[vif.evt.code]++;
+        end
+        if (vif.evt.count == '1) begin
+          saturated_of[vif.evt.code]++;
+        end
       end
     endfunction
 

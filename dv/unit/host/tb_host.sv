@@ -192,6 +192,9 @@ module tb_host;
   endtask
 
   task automatic apply_reset(int unsigned cycles);
+    // Drop the parser stand-in at once, because a killed driver can leave its pulse high
+    vif.egr_resv_valid = 1'b0;
+    vif.pay_valid = 1'b0;
     @(negedge clk);
     vif.rst_n = 1'b0;
     clear_inputs();
@@ -265,7 +268,8 @@ module tb_host;
     int pick;
     pick = rnd(0, 99);
     if (pick < 15) return 16'(4 * rnd(0, 12));
-    if (pick < 25) return REG_CNT_BASE + 16'(4 * rnd(0, NUM_COUNTERS));
+    if (pick < 22) return REG_CNT_BASE + 16'(4 * rnd(0, NUM_COUNTERS));
+    if (pick < 25) return REG_REFUSED_BASE + 16'(4 * rnd(0, NUM_ARM_REFUSALS));
     if (pick < 70) return sess_addr(rnd(0, NS - 1), 6'(4 * rnd(0, 15)));
     if (pick < 78) return TPL_DESC_BASE + 16'(32 * rnd(0, 15) + 4 * rnd(0, 7));
     if (pick < 86) return TPL_DATA_BASE + 16'(4 * rnd(0, 1023));
@@ -325,7 +329,8 @@ module tb_host;
       axil.read(addr, got, resp);
       regs.predict_read(addr, event_pending(), '0, 1'b0, want_b, resp_b);
       if (traffic_mode && (addr[15:2] == REG_STATUS[15:2] || (addr >= SESS_BASE &&
-          addr < SESS_BASE + 16'(NS * SESS_STRIDE)))) begin
+          addr < SESS_BASE + 16'(NS * SESS_STRIDE)) || (addr >= REG_REFUSED_BASE &&
+          addr < REG_REFUSED_BASE + 16'(4 * NUM_ARM_REFUSALS)))) begin
         want_a = got;
         want_b = got;
       end
@@ -436,6 +441,7 @@ module tb_host;
     stub.counters_run = 1'b1;
     for (int i = 0; i < 40; i++) begin
       stub.inject(rnd(0, 2), session_t'(rnd(0, NS - 1)), evt_code_e'(rnd(0, 6)), 8'($urandom));
+      stub.inject(2, session_t'(rnd(0, NS - 1)), EVT_ARM_REFUSED, 8'(rnd(0, 14)));
     end
     wait_cycles(30);
     for (int i = 0; i < 1500; i++) begin
@@ -452,6 +458,7 @@ module tb_host;
       expect_read(REG_CNT_BASE + 16'(4 * i), i >= CNT_ORDER_DROP_BASE ? 0 : stub.counter_model[i],
                   32'hFFFF_FFFF, "counter");
     end
+    check_refusal_counters("registers");
 
     $display("registers: OPEN refused while CLOSED or RESET is undrained");
     randomize_sessions(1);
@@ -1124,13 +1131,44 @@ module tb_host;
     end
   endtask
 
+  // Offer three events a cycle, each session keeping to one code, so most counts pass 255
+  task automatic inject_heavy(int unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      for (int port = 0; port < 3; port++) begin
+        int s;
+        s = rnd(0, NS - 1);
+        stub.inject(port, session_t'(s), evt_code_e'(s % 5), 8'(1) << (s % 8));
+      end
+    end
+  endtask
+
+  // Read every refusal counter and compare it with the ARM_REFUSED events offered
+  task automatic check_refusal_counters(string phase);
+    wait_cycles(4);
+    for (int r = 0; r < NUM_ARM_REFUSALS; r++) begin
+      expect_read(REG_REFUSED_BASE + 16'(4 * r), stub.refused_model[r], 32'hFFFF_FFFF, $sformatf(
+                  "%s: refusal counter of reason %0d", phase, r + 1));
+    end
+  endtask
+
+  // Make a session CLOSED and idle in the stand-in
+  function automatic void close_session(int s);
+    stub.status[s].state = TCP_CLOSED;
+    stub.status[s].close_pending = 1'b0;
+    stub.spec_busy[s] = 1'b0;
+    stub.in_flight[s] = 1'b0;
+  endfunction
+
   task automatic test_events();
+    int unsigned saturated;
+    int session;
     evmodel.clear();
     evmodel_on = 1;
 
-    $display("events: consumer stalled under events from every session");
+    $display("events: consumer stalled for 4000 cycles under events from every session");
     events.stalled = 1'b1;
-    inject_random(2500, 60, NS);
+    inject_random(4000, 60, NS);
     $display("events: %0d pending in the model", evmodel.pending());
     events.stalled = 1'b0;
     events.ready_percent = 40;
@@ -1141,6 +1179,33 @@ module tb_host;
       fail("events left in the model after the drain");
     end
     $display("events: %0d beats checked", evmodel.beats);
+    check_refusal_counters("stall and drain");
+
+    $display("events: counts saturate in every session with the consumer stalled");
+    saturated = 0;
+    foreach (events.saturated_of[c]) saturated -= events.saturated_of[c];
+    events.stalled = 1'b1;
+    inject_heavy(3000);
+    $display("events: %0d pending in the model", evmodel.pending());
+    events.stalled = 1'b0;
+    events.ready_percent = 50;
+    drain_events();
+    foreach (events.saturated_of[c]) saturated += events.saturated_of[c];
+    if (evmodel.pending() != 0) begin
+      fail("events left in the model after the saturating drain");
+    end
+    if (saturated < NS / 2) begin
+      fail($sformatf("only %0d of %0d sessions reached a count of 255", saturated, NS));
+    end
+    $display("events: %0d saturated beats, %0d beats checked", saturated, evmodel.beats);
+    check_refusal_counters("saturation");
+
+    // Forget the events that saturation merged away
+    for (int i = 0; i < NS; i++) begin
+      for (int c = 0; c < NUM_EVT_CODES; c++) begin
+        stub.injected[i][c] = events.got[i][c];
+      end
+    end
 
     $display("events: life-cycle order with the consumer stalled");
     events.stalled = 1'b1;
@@ -1181,6 +1246,58 @@ module tb_host;
     drain_events();
     if (events.log.size() != 2 || events.log[1].count != 8'd255) begin
       fail("300 merged events did not saturate at 255");
+    end
+
+    $display("events: OPEN refused while a RESET waits behind earlier codes");
+    session = 10;
+    close_session(session);
+    events.stalled = 1'b1;
+    stub.inject(0, session_t'(session), EVT_ESTABLISHED, 8'h0);
+    stub.inject(1, session_t'(session), EVT_RETRANSMIT, 8'h0);
+    stub.inject(0, session_t'(session), EVT_RESET, 8'h1);
+    wait_cycles(5);
+    expect_write(sess_addr(session, SESS_CMD), CMD_VALUE_OPEN, RESP_SLVERR,
+                 "OPEN with RESET pending");
+    events.stalled = 1'b0;
+    events.ready_percent = 100;
+    while (!(vif.evt_valid && vif.evt.session == session && vif.evt.code == EVT_RETRANSMIT)) begin
+      @(negedge clk);
+    end
+    events.stalled = 1'b1;
+    expect_write(sess_addr(session, SESS_CMD), CMD_VALUE_OPEN, RESP_SLVERR,
+                 "OPEN with RESET behind RETRANSMIT");
+
+    $display("events: OPEN refused while CLOSED waits in the output register");
+    session = 9;
+    close_session(session);
+    drain_events();
+    events.stalled = 1'b1;
+    stub.inject(0, session_t'(session), EVT_CLOSED, 8'h0);
+    wait_cycles(5);
+    if (!vif.evt_valid || vif.evt.session != session || vif.evt.code != EVT_CLOSED) begin
+      fail("CLOSED is not held on the event port");
+    end
+    expect_write(sess_addr(session, SESS_CMD), CMD_VALUE_OPEN, RESP_SLVERR,
+                 "OPEN with CLOSED on the event port");
+    drain_events();
+    expect_write(sess_addr(session, SESS_CMD), CMD_VALUE_OPEN, RESP_OKAY,
+                 "OPEN after CLOSED was read");
+    expect_write(sess_addr(10, SESS_CMD), CMD_VALUE_OPEN, RESP_OKAY, "OPEN after RESET was read");
+    wait_cycles(stub.open_delay + 5);
+    expect_write(sess_addr(session, SESS_CMD), CMD_VALUE_ABORT, RESP_OKAY,
+                 "ABORT of the opened session");
+    expect_write(sess_addr(10, SESS_CMD), CMD_VALUE_ABORT, RESP_OKAY,
+                 "ABORT of the opened session");
+    wait_cycles(stub.open_delay + 5);
+    drain_events();
+    if (evmodel.pending() != 0) begin
+      fail("events left in the model at the end");
+    end
+    check_refusal_counters("end");
+    for (int c = 0; c < NUM_EVT_CODES; c++) begin
+      if (events.merged_of[c] == 0) begin
+        fail($sformatf("no merged event of code %0d was delivered", c));
+      end
     end
     evmodel_on = 0;
   endtask
@@ -1299,6 +1416,10 @@ module tb_host;
       end
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         expect_read(REG_CNT_BASE + 16'(4 * i), 32'h0, 32'hFFFF_FFFF, "counter after reset");
+      end
+      for (int r = 0; r < NUM_ARM_REFUSALS; r++) begin
+        expect_read(REG_REFUSED_BASE + 16'(4 * r), 32'h0, 32'hFFFF_FFFF,
+                    "refusal counter after reset");
       end
       regs.check_outputs();
 
@@ -1440,6 +1561,7 @@ module tb_host;
     if (test == "reset" || test == "all") test_reset();
 
     wait_cycles(20);
+    events.report_covers();
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "errors");
