@@ -47,6 +47,11 @@ Back-to-back packets of one session therefore read the bank only for the
 first packet. The copies are dropped while the capture writer is busy,
 because a capture can rewrite such a line in the bank.
 
+When the line that a packet starts from a copy is still waiting in the queue
+as its last operation, and that operation is not the next to issue, the new
+bytes are merged into the queued write instead of being queued behind it. A
+run of short packets that share a line then costs one bank write for the line.
+
 A writer queues its line operations (up to 3 a cycle) and issues at most one a
 cycle, in queue order. The ingress queue holds 16 operations and the capture
 queue 8. A write that needs the old line from the bank waits for its read
@@ -107,9 +112,8 @@ Port timing
 
 Ingress runs at one beat a cycle when nothing else uses the bank being
 written. A transmit of the same session takes one bank cycle in two while it
-reads payload, and every line where one packet ends and the next begins is
-written twice. Short packets of one session can therefore exceed the bank
-while a long frame of that session is read, and the queues then fill. The unit
+reads payload. Lines shared by short packets are then merged in the queue,
+which keeps ingress at one beat a cycle in the second case below. The unit
 tests measure:
 
 .. list-table::
@@ -123,7 +127,7 @@ tests measure:
      - 1.000
    * - runs of 1 to 8 byte packets between packets of 9 to 120 bytes, one
        session, its bank read one line every other cycle throughout
-     - 0.966
+     - 1.000
 
 Segment records
 ---------------
@@ -305,17 +309,19 @@ TIME_WAIT timer, and the rules below follow the TCP page (:doc:`tcp`):
      - On expiry
    * - retransmission
      - ``snd_una`` != ``snd_nxt`` in any state but CLOSED and TIME_WAIT.
-       It is loaded with the current timeout when it starts, and with
-       ``rto_init`` (backoff count 0) when ``ack_note_i`` reports that
-       ``snd_una`` advanced.
+       It is loaded with ``min(rto_init << backoff, rto_max)`` from the
+       register values of the cycle it starts, and with ``rto_init``
+       (backoff count 0) when ``ack_note_i`` reports that ``snd_una``
+       advanced.
      - At a backoff count equal to ``retry_limit``: ``TMR_RETRY_LIMIT``, and
        the timer stays stopped until OPEN. Otherwise the backoff count is
        incremented, the timeout doubles up to ``rto_max``, ``TMR_RTO`` and
        RETRANSMIT are raised and, in a synchronized state, a go-back walk of
        the session is queued.
    * - probe
-     - Nothing is outstanding in ESTABLISHED or CLOSE_WAIT and the cached
-       next segment is longer than ``snd_wnd``. It starts at ``rto_init``.
+     - Nothing is outstanding in ESTABLISHED or CLOSE_WAIT, and the cached
+       next segment is longer than ``snd_wnd`` or ``wnd_refused_i`` of the
+       session is set. It starts at ``rto_init``.
      - ``TMR_PROBE``, and the probe timeout doubles up to ``rto_max``.
        Probes raise no event and do not count towards the retry limit.
    * - TIME_WAIT
@@ -323,6 +329,12 @@ TIME_WAIT timer, and the rules below follow the TCP page (:doc:`tcp`):
        again when ``ack_note_i`` reports a repeated FIN (``valid`` with
        ``advanced`` and ``dup3`` clear).
      - ``TMR_TIME_WAIT``.
+
+A walk reads one record at a time and skips a record that ``snd_una`` already
+covers. A record that ``snd_una`` comes to cover while it is offered on
+``rtx_req_o`` is withdrawn. The walk then goes on with the next record, or
+ends if none of its records has been popped yet, because the ACK that
+covered the record restarted the timer.
 
 A third duplicate ACK (``ack_note_i.dup3``) queues a walk that resends only
 the oldest segment not wholly acknowledged, raises RETRANSMIT and leaves the
@@ -351,13 +363,16 @@ offers the others on ``rtx_req_o`` as a ``tx_desc_t`` with class
 ``CLS_RTX``, kind ``CTL_ACK`` and the record's sequence number, length and
 sum. ``rtx_req_valid_o`` stays high until ``rtx_req_pop_i``. The next offer
 follows at least 4 cycles after a pop. An offer is withdrawn when the session
-is opened or leaves the synchronized states, and a pop in the cycle after a
-withdrawal is ignored.
+is opened or leaves the synchronized states. ``rtx_req_pop_i`` must only be
+raised while ``rtx_req_valid_o`` is high, so a withdrawn offer is never sent
+and its record can be reclaimed at once.
 
 A speculative frame is a record from the cycle after its commit point. An
-RTO that fires while the session's speculative frame is on the wire, or in the
-cycle of its commit point, resends the segments that were outstanding before
-the frame. Its walk starts in the cycle after the expiry when no other walk is
+expiry on the ``tick_i`` of cycle t takes the frame into its go-back when the
+frame's commit point (its last payload word on the transmit lane) is in cycle
+t - 1 or earlier. An RTO that fires while the frame is on the wire, or in the
+cycle of its commit point, resends only the segments that were outstanding
+before the frame. Its walk starts in the cycle after the expiry when no other walk is
 running, so the record that the commit point pushes during the walk lies past
 the walk's end and is not offered. The expiry reloaded the timer with the
 doubled timeout, and the next expiry resends the frame, as it was captured, if
@@ -371,8 +386,8 @@ the last frame it handed out. Reclaim skips the session while the bit is
 high, so no record is reclaimed while its retransmission is granted or on the
 wire.
 
-The probe condition does not yet include an ARM refused with
-``REFUSE_WINDOW``, because that event does not reach this unit.
+``wnd_refused_i`` comes from ``yl_tcp_state``, which records an ARM refused
+with ``REFUSE_WINDOW`` until ``snd_wnd`` changes (see :doc:`tcp_state`).
 
 Verification
 ------------
@@ -422,9 +437,14 @@ predicted by the reference timers, and every predicted one must appear within
    * - ``timers``
      - go-back after a partial ACK with the bytes reread, reclaim held during
        a retransmission, backoff to the retry limit, fast retransmit,
-       probes until the window opens, TIME_WAIT, a repeated FIN two ticks
+       a timer start after ``rto_init`` changed with the session idle,
+       probes until the window opens, probes with nothing waiting while
+       ``wnd_refused_i`` is set and none after it clears, TIME_WAIT, a
+       repeated FIN two ticks
        before the TIME_WAIT expiry, in its cycle and one cycle after it, each
-       followed by a full ``time_wait`` of 5 ticks, SYN_SENT
+       followed by a full ``time_wait`` of 5 ticks, an ACK of every record
+       while the first resend is offered (nothing resent, the walk ends),
+       SYN_SENT
    * - ``spec``
      - an aborted capture and a lone ``CLS_SPEC`` note that change nothing, an
        RTO while a 256-byte frame is captured with its record pushed during the

@@ -87,8 +87,9 @@ SLVERR and changes nothing:
 An accepted OPEN moves the session to SYN_SENT and requests a SYN. The SYN
 carries sequence ISS, no ACK flag, the 16-bit ``RCV_WND`` value as its
 window, and two options: MSS with the value of ``SESS_MSS``, and window
-scale with the shift of the ``RCV_WND`` register (a shift above 14 is sent
-as 14). The window of a SYN is never scaled (RFC 7323, section 2.2). When the
+scale with the engine's shift for the session (a shift above 14 is sent as
+14). That shift is the WSCALE field of ``SESS_MSS`` when its WSCALE_EN bit is
+set, and the shift of the ``RCV_WND`` register otherwise. The window of a SYN is never scaled (RFC 7323, section 2.2). When the
 SYN passes its commit point, ``snd_nxt`` becomes ISS + 1, the SYN sent flag
 is set and the retransmission timer starts.
 
@@ -441,6 +442,11 @@ pure ACK. When the event pipeline sets it in the cycle the note clears it,
 the set wins, so an owed answer is never lost. Several answers owed while one
 pure ACK is waiting are sent as that one frame.
 
+While a speculative frame of the session is armed, a pure ACK is sent only
+ahead of it, while the frame is not committed and the port is not reserved,
+because both carry ``snd_nxt`` as their sequence number. Otherwise the ACK
+waits until the frame has passed its commit point or was disarmed.
+
 Closing
 -------
 
@@ -556,8 +562,14 @@ incremented, the timer is set again with the doubled value (capped at
 and a go-back retransmission starts: in SYN_SENT the SYN is sent again, and
 in a synchronized state every outstanding segment from the head record up to
 ``snd_nxt`` is sent again whole, in order, followed by the FIN when it has
-been sent and is not yet acknowledged. Retransmissions carry the current
-``rcv_nxt``, are not held back by the peer window and never move
+been sent and is not yet acknowledged. A segment that an ACK covers wholly
+before its resend is granted is skipped. If no resend of the go-back has been
+granted by then, the go-back ends there, because that ACK restarted the
+timer, and the next expiry resends whatever is still outstanding. Once
+``snd_una`` = ``snd_nxt``, a go-back therefore ends within 3 cycles per
+remaining record, and the retransmission is no longer in progress when the
+last granted resend has passed its commit point. Retransmissions carry
+the current ``rcv_nxt``, are not held back by the peer window and never move
 ``snd_nxt``. With ``RETRY_LIMIT`` = 0 the first expiry kills the session.
 
 The probe timer runs while nothing is outstanding (``snd_una`` = ``snd_nxt``)
@@ -572,7 +584,10 @@ event, do not count towards the retry limit and continue until the window
 opens or you abort the session. The probe timer stops when the condition
 ends. An expiry is checked again when the event pipeline applies it, and no
 probe is sent unless nothing is outstanding, no FIN is sent, and the usable
-window is zero or cannot take the next unsent segment. A probe request that has
+window is zero, cannot take the next unsent segment, or has refused an ARM
+since ``snd_wnd`` last changed. A peer that answers the probe with the same
+window leaves the refusal standing, and probing goes on until the window
+changes or you abort the session. A probe request that has
 passed this check is sent even if a window update arrives before its frame
 starts, because the peer answers a probe with its current window anyway.
 

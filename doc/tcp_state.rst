@@ -50,6 +50,10 @@ Ports
    * - ``unsent_valid_i``, ``unsent_len_i``, ``spec_busy_i``, ``ing_open_i``
      - in
      - next unsent segment, speculative frame and order packet state
+   * - ``wnd_refusal_i``
+     - in
+     - an ARM refused with ``REFUSE_WINDOW``, one cycle after its check read
+       ``status_o``
    * - ``status_o``
      - out
      - every ``sess_status_t`` field, registered
@@ -64,6 +68,10 @@ Ports
      - out
      - ``snd_una`` advanced, third duplicate ACK, or (neither bit set) a
        repeated FIN in TIME_WAIT
+   * - ``wnd_refused_o``
+     - out
+     - per session, an ARM was refused for the window since ``snd_wnd`` last
+       changed, registered
    * - ``kill_o``
      - out
      - the session went to CLOSED
@@ -312,8 +320,14 @@ to CLOSE_WAIT raises no kill, because the session can still send.
 
 A probe expiry checks the probe condition again when it is applied: the
 session is in ESTABLISHED or CLOSE_WAIT with nothing outstanding and no FIN
-sent, and the usable window is zero or negative, or the next unsent segment
-does not fit it. Otherwise the expiry is dropped.
+sent, and the usable window is zero or negative, the next unsent segment
+does not fit it, or ``wnd_refused_o`` is set. Otherwise the expiry is dropped.
+
+``wnd_refused_o[s]`` is set by ``wnd_refusal_i`` and cleared by OPEN and by
+every event that writes a different ``snd_wnd``. A clear wins over a set in
+the same cycle. Because the ARM check read the window one cycle before the
+refusal arrives, a refusal is dropped when the window of its session changed
+in the cycle of that check.
 
 Pipeline model
 --------------
@@ -379,6 +393,11 @@ receive event must appear in exactly the cycle the rules give.
      - probe expiry with an open window, with a fitting segment, with data
        outstanding, at zero window with data waiting, after the window
        reopened
+   * - ``probe_refused``
+     - probe expiry with an open window before and after a window refusal,
+       an answer with the same window keeps the refusal and a new window
+       clears it, a refusal one cycle before, in, and one and two cycles after
+       the cycle a window change is applied, OPEN clears it
    * - ``spec_hooks``
      - ``CLS_SPEC`` note without a commit ignored, ACK of a speculative frame
        before its commit point refused, FIN held by ``spec_busy_i``, note and
@@ -391,4 +410,6 @@ receive event must appear in exactly the cycle the rules give.
      - ``kill_o`` for an accepted RST, ABORT and the retry limit
    * - ``close_in_syn_sent``, ``syn_retransmit``
      - counterexamples of the pipeline model (see :doc:`model`)
+   * - ``syn_note_beside_synack``
+     - a repeated SYN note in the cycle in which the SYN-ACK is written
 

@@ -67,7 +67,8 @@ the frame until the next start. The window field is ``cfg.rcv_wnd`` as
 written, without scaling, on every segment including the SYN. The IPv4
 header has TOS 0, ID 0, DF set and TTL ``cfg.ip_ttl``. The SYN options are
 laid out as MSS (kind 2, ``sess_cfg.mss``), one NOP, then window scale
-(kind 3, ``cfg.rcv_wscale``).
+(kind 3, ``sess_cfg.rcv_wscale`` when ``sess_cfg.wscale_en`` is set,
+otherwise ``cfg.rcv_wscale``).
 
 .. list-table:: Byte positions in the frame
    :header-rows: 1
@@ -166,7 +167,10 @@ Classes
      - ``snd_una - 1``
    * - ``CTL_RST_ANSWER``
      - ``rst_seq[s]``
-   * - ``CTL_ACK``, ``CTL_FIN``, ``CTL_RST``
+   * - ``CTL_FIN``
+     - the commit tail, which is ``snd_nxt`` for the first FIN and
+       ``snd_nxt - 1`` for every FIN sent again
+   * - ``CTL_ACK``, ``CTL_RST``
      - ``snd_nxt``
 
 The request inputs of the three ordinary classes are registered once
@@ -233,17 +237,24 @@ Two rules keep stale or late frames off the wire:
    * - the session of ``spec_sched`` while ``armed`` is high, and while its
        frame is in flight
      - from the eligibility of the cycle in which ``armed`` is high
-     - none
+     - a pure ACK (``CTL_ACK``) while ``ack_hold`` is low
    * - a session killed by ``kill``
      - from the kill cycle to its next OPEN on ``cmd``
      - control frames of kind ``CTL_RST`` or ``CTL_RST_ANSWER``
 
-A pure ACK of the armed session must not go out after the armed frame,
-because it would carry the old ``snd_nxt``. Such a frame can already be
-decided when the arm lands, either in the prep slot or decided in the first
-armed cycle from a pick of the cycle before. The builder drops it. It lets
-the preparation finish, keeps ``prep_done`` low and then frees the slot
-without a start. The scheduler sees ``prep_ready`` return while it holds an
+A pure ACK of the armed session carries ``snd_nxt``, which is the sequence
+number of the armed frame as well. It can therefore go out ahead of the
+armed frame but never after it, where its sequence number would be stale.
+``spec_sched.ack_hold`` is high while the port is reserved or the frame is
+committed. While it is low, a COMMIT raises ``go`` in its own cycle, which
+blocks an ordinary grant in that cycle, so a pure ACK that is granted
+before the commit starts ahead of the armed frame and delays it by at most
+that one frame. A frame of the armed session that waits in the prep slot is
+dropped while ``armed`` is high, except a pure ACK while ``ack_hold`` is
+low. Such a frame can already be decided when the arm lands or the commit
+arrives, either in the prep slot or decided from a pick of the cycle before.
+The builder lets the preparation finish, keeps ``prep_done`` low and then
+frees the slot without a start. The scheduler sees ``prep_ready`` return while it holds an
 accepted frame that has not started, and clears that session's ``in_flight``
 bit at once, because nothing was sent. The frame is decided again after the
 disarm, since the need for an ACK is recomputed from ``rcv_nxt !=
@@ -271,7 +282,9 @@ which the class had an eligible request and lost. It is cleared only when
 the class wins, and it holds its value while the class has no eligible
 request, because a session's own frame masks its other requests between two
 decisions. A class whose counter has reached ``AgeLimit`` (4) is aged and is
-chosen before every class that is not aged. Among aged classes the normal
+chosen before every class that is not aged. ``AgeLimit`` must be at least 2,
+because with 1 the control class can starve while retransmit and data age in
+turn, and elaboration stops with an error below that. Among aged classes the normal
 order applies. A dropped frame counts as a win for its class.
 
 .. list-table:: Waiting bounds of the ordinary classes, counted in decisions
@@ -313,7 +326,9 @@ until two cycles after its note.
 An OPEN in the decision cycle for that same session blocks the decision. The
 retransmit head is not taken again for two cycles after a pop, so
 ``yl_rtx`` must present its next head on ``rtx_req`` within two cycles of
-``rtx_req_pop``.
+``rtx_req_pop``. The retransmit head is picked from the registered copy of
+``rtx_req``, but it wins a decision only while ``rtx_req_valid`` is still high
+in that cycle, so an offer that ``yl_rtx`` withdraws is never popped.
 
 Timing
 ------
@@ -641,10 +656,13 @@ A CANCEL after the commit point is refused with ``REFUSE_TOO_LATE`` while
 ``mac_abort`` is combinational from the request, the kill or the staging
 state. Presentation of words stops in the cycle after it. A disarm,
 withdrawal or abort made by the unit (kill, CLOSE, unbound field) raises
-``strat_disarm`` for one cycle in the next cycle and queues an ARM_REFUSED
+``strat_disarm`` for one cycle in the next cycle, together with an ARM_REFUSED
 event with ``REFUSE_NOT_ESTAB``, ``REFUSE_CLOSE_PEND`` or ``REFUSE_TOO_LATE``.
-A refused ARM raises its event in its response cycle, and a queued event
-waits for a cycle without one. At most two queued events can be outstanding.
+A refused ARM raises its event in its response cycle. A refusal that meets a
+disarm event is held and raised one cycle later, and the refusals behind it
+then follow one cycle late until a cycle without a refused ARM. One held
+refusal is enough, because the accepted ARM of every frame leaves a response
+cycle without an event before that frame can be disarmed.
 After any disarm, withdrawal or abort, BIND, COMMIT and CANCEL are refused
 with ``REFUSE_NOT_ARMED``. ``spec_busy`` clears in the cycle after a disarm or
 after the frame's ``tx_end``.
@@ -713,6 +731,10 @@ response in its slot and every event.
    * - ``disarm``
      - kill in every phase, CLOSE while armed and on the wire, COMMIT in the
        kill cycle
+   * - ``disarm_flood``
+     - kill of an armed frame while ARMs of another session are refused in
+       every cycle, the disarm event in the cycle of ``strat_disarm`` and
+       every refusal event in order
    * - ``reset``
      - reset 4, 9 and 14 cycles into a frame, outputs quiet in reset, a
        request in the first cycle after it, templates and sessions set up
@@ -768,9 +790,12 @@ and the lane is decoded word by word.
    * - ``sched_armed``
      - ``reserve`` raised in the cycle a prepared frame could be granted, no
        start for 60 cycles, start in the cycle after it falls. No decision
-       for the armed session. A prepared pure ACK of the session armed next
-       is dropped, its ``in_flight`` bit cleared, and it is sent after the
-       disarm
+       for the armed session while the port is reserved, and its pure ACK
+       sent once the reservation lapsed. A prepared pure ACK of the session
+       armed next is dropped, its ``in_flight`` bit cleared, and it is sent
+       after the disarm. A pure ACK of an unreserved armed frame, prepared
+       behind a busy port, is dropped by the COMMIT and sent after the armed
+       frame
    * - ``sched_go_first``
      - commit to /S/ on a reserved idle port. A commit behind a busy port
        starts in the first allowed slot, ahead of a prepared frame, which
@@ -799,35 +824,8 @@ and the lane is decoded word by word.
        sequence ``snd_una`` (ISS) while ``snd_nxt`` is ISS + 1, and every
        frame after an answer starts
 
-``dv/formal/tx_sched.sby`` is a bounded proof of ``yl_tx_sched`` at two
-sessions with ``AgeLimit`` 2, to a depth of 45 cycles, under a builder and MAC
-model of any timing and requests that stay up until served. The builder model
-drops a frame of the armed session as ``yl_spec_build`` does. ``spec_sched``
-and ``kill`` are free inputs, constrained only as the arm checks and the kill
-constrain them: an arm is refused for a session with data, a retransmission
-offer or a granted data or retransmission frame, and while a speculative
-frame is in flight, it follows a disarm by at least two cycles, ``go`` only
-comes with ``armed`` and never for a killed session, and only a killed
-session owes an RST. ``rst_answer`` is tied low, so the SYN_SENT answer is
-not covered by the proof. The proof shows that no session is handed a second
-descriptor before its send note, that ``in_flight`` covers every granted
-frame, that a class with a ready request is passed over at most
-``AgeLimit + 2`` decisions, and, for the armed class, that no ordinary frame
-starts in the cycle after ``reserve`` is high, that ``go`` with
-``start_ok_next`` starts the speculative frame in the next cycle, that no
-descriptor of the armed session is accepted from a pick made while it was
-armed, that a killed session is handed nothing but its RST and that nothing
-of it starts after its RST. Requests of the armed session, of a session with
-a speculative frame in flight and of a killed session do not count as
-waiting. The wrapper also asserts the per-session bound of
-``2 * (AgeLimit + 2) + 1`` decisions, but a violation of it needs more
-decisions than fit in 45 cycles, so that bound rests on the simulation tests.
-
-With the armed class the proof was run to a depth of 30 cycles with smtbmc
-and yices, and passed in about 5 minutes. The depth of 45 is not shown,
-because the run grows by minutes a step past step 30. An unbounded run with
-abc pdr catches both injected faults: with aging removed it fails at step
-35, and with the kill hold removed at step 8.
+The proofs of ``yl_tx_sched`` (``tx_sched`` and ``tx_sched_wait``) are
+described in :doc:`verification`, under formal proofs.
 
 .. list-table:: Measured results
    :header-rows: 1

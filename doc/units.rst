@@ -47,6 +47,11 @@ or compare, so a consumer can register it directly.
    * - ``rtx_busy[s]``
      - yl_rtx
      - a retransmission of the session is queued or being sent
+   * - ``wnd_refused[s]``
+     - yl_tcp_state
+     - an ARM of the session was refused with ``REFUSE_WINDOW`` since
+       ``snd_wnd`` last changed, so yl_rtx probes the window even with no
+       data waiting
    * - ``spec_busy[s]``
      - yl_spec_tx
      - a speculative frame of the session is armed or on the wire
@@ -82,16 +87,22 @@ lane 0, and it carries the verdict bits (``fcs_bad``, ``error``, ``runt``,
 cycle 3 at the latest.
 
 yl_rx_parse emits one ``rx_evt`` for every frame that matches an open session,
-in arrival order, in cycle 4 at the latest for a segment without SYN. A SYN
-segment may wait for the option walker, and the events behind it wait too.
-Payload of a matched segment is pushed to the egress FIFO in ``pay`` as it
-arrives, realigned to lane 0, ahead of its event. A frame that pushed any
-payload pushes exactly one beat with ``last`` set and reports
-``has_payload``. Frames that are dropped before the match push nothing and
-raise one ``rx_drop`` bit. Every frame raises ``rx_frame``.
+in arrival order. With no event queued, the event of a segment without SYN
+options is in cycle 4 at the latest, or in cycle 5 for a frame cut short so
+that its TCP window field ends in its last word. A SYN segment with options may
+wait for the option walker, and the events behind it wait too. Payload of a
+matched segment is pushed to the egress FIFO in ``pay`` as it arrives,
+realigned to lane 0. Its last beat can follow the event by one cycle, so
+verdicts are paired with segments by order. A frame that pushed any payload
+pushes exactly one beat with ``last`` set and reports ``has_payload``. Frames
+that are dropped before the match push nothing and raise one ``rx_drop`` bit.
+Every frame raises ``rx_frame``.
 
-yl_rx_parse raises rx_hdr_valid for every frame that will raise rx_evt_valid, at least one cycle before it, with every field of rx_event_t but frame_ok, ip_ok, tcp_ok and egress_ok final; a header is never followed by another header before its event.
-yl_tcp_state compares the header with the session state in the cycle
+Every frame that will raise ``rx_evt_valid`` first raises ``rx_hdr_valid``,
+at least one cycle before the event. The header ``rx_hdr`` holds every field
+of ``rx_event_t`` in its final value except ``frame_ok``, ``ip_ok``,
+``tcp_ok`` and ``egress_ok``. A header is never followed by another header
+before its event. yl_tcp_state compares the header with the session state in the cycle
 before the event and writes the session in the event's cycle. An event that
 comes too soon for that (without a header, or in the cycle after a header
 that met a write of its session) is written one cycle later, and its
@@ -102,8 +113,8 @@ yl_tcp_state answers every event with ``has_payload`` set by one ``verdict``,
 in order. Its ``ack_note`` reports an ACK that advanced ``snd_una`` or a third
 duplicate ACK, and with both bits clear a repeated FIN in TIME_WAIT, on which
 yl_rtx restarts the TIME_WAIT timer. A TIME_WAIT expiry that has already left
-yl_rtx when the note arrives is dropped by yl_tcp_state (see :doc:`rtx`). ``verdict.good`` is set only when every
-verdict bit of the event is set and the segment was accepted in order. The
+yl_rtx when the note arrives is dropped by yl_tcp_state (see :doc:`rtx`).
+``verdict.good`` is set only when every verdict bit of the event is set and the segment was accepted in order. The
 updated window of an ACK in cycle 4 is in ``status`` and ``data_req`` in cycle
 5, and in the scheduler's request register ``data_req_q`` in cycle 6.
 
@@ -136,8 +147,8 @@ flagged ``last``. The MAC asserts that no word is missing. ``late_merge``
 replaces the masked bytes of the word in M1 ahead of the CRC. ``abort``
 acts on the transmit register in the next cycle, only while it holds the
 speculative frame and before its last word, and in the cycle of
-``tx_start_spec`` it withdraws the start (see `Speculative frame`_). ``tx_end`` is raised in the
-cycle the last word of the frame is in the transmit register (the commit
+``tx_start_spec`` it withdraws the start (see `Speculative frame`_).
+``tx_end`` is raised in the cycle the last word of the frame is in the transmit register (the commit
 point), or in the cycle the aborted ending is, with ``aborted`` set.
 
 At the commit point the scheduler issues ``tx_note`` with the class, kind,
@@ -171,6 +182,9 @@ session.
        high, so the last other ``tx_start`` can be in ``r + 2``. It falls at
        the speculative ``tx_start``, a cancel, a disarm, or the lapse of the
        reservation limit
+   * - ``ack_hold``
+     - pure ACKs of the armed session are held back, while the armed frame
+       is committed or reserves the port
    * - ``go``
      - the frame may start. High from the COMMIT's request cycle (combinational
        from the strategy request when the frame is staged, from ``r + 3``)
@@ -214,6 +228,8 @@ frame of that session that is already decided, or decided in the first
 prep slot is freed without a ``tx_start``, and yl_tx_sched then clears the
 session's ``in_flight`` bit. Only a pure ACK or a window probe can be dropped,
 because the arm checks refuse a session with unsent data or a retransmission.
+A pure ACK is exempt from both rules while ``spec_sched.ack_hold`` is low,
+that is while the armed frame is neither committed nor reserving the port.
 
 yl_tx_sched also takes ``kill``. From the kill cycle until the session's next
 OPEN it decides no frame of the session but its RST, so nothing of the

@@ -12,6 +12,9 @@ package yl_pkg;
   localparam int unsigned FIELD_W = 2;
   localparam int unsigned FIELD_MAX_BYTES = 8;
 
+  // Largest window scale shift (RFC 7323)
+  localparam logic [3:0] MAX_WSCALE = 4'd14;
+
   // Retransmit buffer geometry
   localparam int unsigned BANK_BYTES = 4096;
   localparam int unsigned BANK_OFFSET_W = 12;
@@ -207,6 +210,8 @@ package yl_pkg;
     logic [15:0] remote_port;
     logic [15:0] mss;
     seq_t        iss;
+    logic        wscale_en;
+    logic [3:0]  rcv_wscale;
   } sess_cfg_t;
 
   // Per-session state published by yl_tcp_state
@@ -423,17 +428,20 @@ package yl_pkg;
     logic     armed;
     logic     reserve;
     logic     go;
+    logic     ack_hold;
     session_t session;
     seq_t     seq;
     len_t     len;
     csum_t    sum;
   } spec_sched_t;
 
-  // Ones' complement 16-bit add with end-around carry
+  // Ones' complement 16-bit add, end-around carry by carry select
   function automatic csum_t csum_add(csum_t a, csum_t b);
-    logic [16:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[15:0] + {15'd0, sum[16]};
+    logic  [16:0] plain;
+    csum_t        plus_one;
+    plain    = {1'b0, a} + {1'b0, b};
+    plus_one = a + b + 16'd1;
+    return plain[16] ? plus_one : plain[15:0];
   endfunction
 
   // Wrapping sequence compare, a before b

@@ -20,6 +20,7 @@ module yl_rtx_timers
     input  logic         [     IndexW-1:0] sent_i         [NumSessions],
     input  logic         [NumSessions-1:0] unsent_valid_i,
     input  len_t                           unsent_len_i   [NumSessions],
+    input  logic         [NumSessions-1:0] wnd_refused_i,
     output logic                           walk_fetch_o,
     output session_t                       walk_session_o,
     output logic         [   RECORD_W-1:0] walk_index_o,
@@ -99,6 +100,8 @@ module yl_rtx_timers
   logic     [NumSessions-1:0] walk_mask;
   seq_t                       walk_end_seq_q;
   tx_desc_t                   desc_q;
+  logic                       withdraw;
+  logic                       walk_sent_q;
 
   function automatic logic [NumSessions-1:0] rr_pick(input logic [NumSessions-1:0] req,
                                                      input logic [SessionIdxW-1:0] ptr);
@@ -107,6 +110,14 @@ module yl_rtx_timers
     masked = req & ~((NumSessions'(1) << ptr) - NumSessions'(1));
     chosen = (masked != '0) ? masked : req;
     return chosen & (~chosen + NumSessions'(1));
+  endfunction
+
+  // Timeout for a timer started at this backoff count, from the current register values
+  function automatic time_t backoff_rto(input time_t init, input time_t limit,
+                                        input logic [3:0] backoff);
+    logic [TimeW+15:0] wide;
+    wide = {16'd0, init} << backoff;
+    return (wide > {16'd0, limit}) ? limit : wide[TimeW-1:0];
   endfunction
 
   function automatic time_t double_rto(input time_t value, input time_t limit);
@@ -131,21 +142,25 @@ module yl_rtx_timers
 
   // Timer of every session
   for (genvar s = 0; s < NumSessions; s++) begin : g_timer
-    logic outstanding;
-    logic synced;
-    logic in_wait;
-    logic starved;
+    logic  outstanding;
+    logic  synced;
+    logic  in_wait;
+    logic  starved;
+    time_t start_rto;
+
+    assign start_rto = backoff_rto(cfg_i.rto_init, cfg_i.rto_max, backoff_q[s]);
 
     assign in_wait = status_i[s].state == TCP_TIME_WAIT;
     assign synced = (status_i[s].state != TCP_CLOSED) && (status_i[s].state != TCP_SYN_SENT);
     assign outstanding = (status_i[s].snd_una != status_i[s].snd_nxt) &&
                          (status_i[s].state != TCP_CLOSED) && !in_wait;
 
-    // Nothing in flight and the next segment does not fit the peer window
+    // Nothing in flight, and the next segment or a refused ARM does not fit the peer window
     assign starved = ((status_i[s].state == TCP_ESTABLISHED) ||
                       (status_i[s].state == TCP_CLOSE_WAIT)) &&
-                     (status_i[s].snd_una == status_i[s].snd_nxt) && unsent_valid_i[s] &&
-                     ({16'd0, unsent_len_i[s]} > status_i[s].snd_wnd);
+                     (status_i[s].snd_una == status_i[s].snd_nxt) &&
+                     ((unsent_valid_i[s] && ({16'd0, unsent_len_i[s]} > status_i[s].snd_wnd)) ||
+                      wnd_refused_i[s]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -196,7 +211,8 @@ module yl_rtx_timers
           probe_rto_q[s] <= cfg_i.rto_init;
           if (!run_q[s] || probe_q[s]) begin
             run_q[s]   <= 1'b1;
-            count_q[s] <= rto_q[s];
+            rto_q[s]   <= start_rto;
+            count_q[s] <= start_rto;
 
             // Back off, or give up at the retry limit
           end else if (expire[s]) begin
@@ -347,11 +363,21 @@ module yl_rtx_timers
   assign walk_acked = $signed(status_i[walk_session_q].snd_una - walk_end_seq_q) >= 0;
   assign walk_last = (walk_index_q + 1'b1) == walk_end_q;
 
+  // Withdraw an offer that an ACK covered while it waited. A walk with nothing granted yet ends
+  // there, because that ACK restarted the timer.
+  assign withdraw = (walk_q == WalkOffer) && !rtx_req_pop_i && !walk_stop && walk_acked;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_q     <= WalkIdle;
-      walk_ptr_q <= '0;
+      walk_q      <= WalkIdle;
+      walk_ptr_q  <= '0;
+      walk_sent_q <= 1'b0;
     end else begin
+      if (walk_q == WalkIdle) begin
+        walk_sent_q <= 1'b0;
+      end else if ((walk_q == WalkOffer) && rtx_req_pop_i) begin
+        walk_sent_q <= 1'b1;
+      end
       unique case (walk_q)
         WalkIdle: begin
           for (int s = 0; s < NumSessions; s++) begin
@@ -377,6 +403,8 @@ module yl_rtx_timers
         WalkOffer: begin
           if (rtx_req_pop_i) begin
             walk_q <= (walk_fast_q || walk_last) ? WalkIdle : WalkFetch;
+          end else if (withdraw) begin
+            walk_q <= (walk_fast_q || walk_last || !walk_sent_q) ? WalkIdle : WalkFetch;
           end else if (walk_stop) begin
             walk_q <= WalkIdle;
           end
@@ -416,7 +444,7 @@ module yl_rtx_timers
         };
       end
       WalkOffer: begin
-        if (rtx_req_pop_i) begin
+        if (rtx_req_pop_i || withdraw) begin
           walk_index_q <= walk_index_q + 1'b1;
         end
       end
@@ -435,9 +463,7 @@ module yl_rtx_timers
                            tx_note_i.ack, tx_note_i.aborted, cfg_i.local_mac, cfg_i.rcv_wnd,
                            cfg_i.rcv_wscale, cfg_i.ip_ttl, cfg_i.resv_limit};
 
-  // The scheduler pops from its registered copy, so a pop may follow a withdrawn offer by a cycle
-  `YL_ASSERT(a_pop_offered, rtx_req_pop_i |-> (rtx_req_valid_o || $past(rtx_req_valid_o)), clk_i,
-             rst_ni)
+  `YL_ASSERT(a_pop_offered, rtx_req_pop_i |-> rtx_req_valid_o, clk_i, rst_ni)
   `YL_ASSERT(
       a_one_on_wire,
       (rtx_req_pop_i && rtx_req_valid_o) |-> (!on_wire_q[walk_session_q] || note_hit[walk_session_q]),

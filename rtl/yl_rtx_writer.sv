@@ -81,6 +81,7 @@ module yl_rtx_writer
   logic     [ LINE_DATA_W-1:0] copy_q        [     Copies];
   logic     [       CopyW-1:0] copy_next_q;
   logic                        copy_take;
+  logic                        copy_new;
   logic                        tag_valid_q   [NumSessions];
   logic     [      LINE_W-1:0] tag_line_q    [NumSessions];
   logic     [       CopyW-1:0] tag_copy_q    [NumSessions];
@@ -126,6 +127,14 @@ module yl_rtx_writer
   logic                        head_blocked;
   logic                        pop;
 
+  // Tail entry that line A can be folded into
+  logic     [      IndexW-1:0] tail;
+  logic                        tail_match;
+  logic                        a_stays;
+  logic                        fold_done;
+  logic                        fold_last;
+  logic                        fold;
+
   assign used = wr_count_q - rd_count_q;
   assign room_o = used <= CountW'(Depth - MaxPush);
   assign head = rd_count_q[IndexW-1:0];
@@ -155,6 +164,15 @@ module yl_rtx_writer
   assign reuse = Reuse && merge_a && tag_valid_q[beat_session_i] &&
                  (tag_line_q[beat_session_i] == line_a);
   assign a_done = beat_valid_i && (a_mask != '0) && ((high_mask != '0) || low_mask[LINE_BYTES-1]);
+  assign a_stays = (high_mask == '0) && !low_mask[LINE_BYTES-1];
+
+  // A line A that starts from the copy kept by the tail entry is written into that entry instead
+  // of behind it. Short packets that share a line then cost one bank write between them. The
+  // head entry is left alone because it may be popped in this cycle.
+  assign tail = IndexW'(wr_count_q - 1'b1);
+  assign tail_match = Reuse && beat_valid_i && a_reuse && (used > CountW'(1)) &&
+                      fifo_write_q[tail] && fifo_keep_q[tail] &&
+                      (fifo_session_q[tail] == beat_session_i) && (fifo_copy_q[tail] == a_source);
 
   always_comb begin
     for (int b = 0; b < LINE_BYTES; b++) begin
@@ -217,7 +235,12 @@ module yl_rtx_writer
       end
     end
 
+    // Fold line A into the tail entry
+    fold_done = push_valid[1] && tail_match;
+    push_valid[1] = push_valid[1] && !fold_done;
+
     // Write the last partial line whole
+    fold_last = 1'b0;
     if ((beat_valid_i && beat_last_i) || (!beat_valid_i && flush_i)) begin
       push_valid[2]  = buf_mask_d != '0;
       push_merge[2]  = buf_merge_d;
@@ -226,14 +249,17 @@ module yl_rtx_writer
       push_line[2]   = buf_line_d;
       push_mask[2]   = buf_mask_d;
       push_data[2]   = buf_data_d;
+      fold_last      = push_valid[2] && beat_valid_i && a_stays && tail_match;
       buf_mask_d     = '0;
       buf_merge_d    = 1'b0;
       buf_reuse_d    = 1'b0;
     end
   end
 
-  // Keep a copy of the last partial line of every stream
+  // Keep a copy of the last partial line of every stream, in a new slot unless it was folded
+  assign fold = fold_done || fold_last;
   assign copy_take = Reuse && push_valid[2] && beat_valid_i;
+  assign copy_new = copy_take && !fold_last;
 
   // Pack the pushes behind the tail
   always_comb begin
@@ -242,7 +268,7 @@ module yl_rtx_writer
     push_count = '0;
     for (int p = 0; p < MaxPush; p++) begin
       push_index[p] = slot;
-      if (push_valid[p]) begin
+      if (push_valid[p] && !(p == 2 && fold_last)) begin
         slot = slot + 1'b1;
         push_count = push_count + 1'b1;
       end
@@ -300,9 +326,9 @@ module yl_rtx_writer
       end
 
       // Point the session at its new copy, and drop the session that held that copy before
-      copy_next_q <= copy_next_q + CopyW'(copy_take);
+      copy_next_q <= copy_next_q + CopyW'(copy_new);
       for (int s = 0; s < NumSessions; s++) begin
-        if (forget_i || (copy_take && (tag_copy_q[s] == copy_next_q))) begin
+        if (forget_i || (copy_new && (tag_copy_q[s] == copy_next_q))) begin
           tag_valid_q[s] <= 1'b0;
         end
       end
@@ -324,12 +350,18 @@ module yl_rtx_writer
     if (pop && fifo_keep_q[head]) begin
       copy_q[fifo_copy_q[head]] <= op_data_o;
     end
-    if (copy_take) begin
+    if (copy_new) begin
       tag_line_q[beat_session_i] <= buf_line_d;
       tag_copy_q[beat_session_i] <= copy_next_q;
     end
+    if (fold) begin
+      fifo_mask_q[tail] <= fifo_mask_q[tail] | a_mask;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (a_mask[b]) fifo_data_q[tail][b*8+:8] <= a_data[b*8+:8];
+      end
+    end
     for (int p = 0; p < MaxPush; p++) begin
-      if (push_valid[p]) begin
+      if (push_valid[p] && !(p == 2 && fold_last)) begin
         fifo_write_q[push_index[p]]   <= push_write[p];
         fifo_merge_q[push_index[p]]   <= push_merge[p];
         fifo_session_q[push_index[p]] <= push_session;
@@ -370,5 +402,6 @@ module yl_rtx_writer
   `YL_ASSERT(a_start_clean, start |-> (buf_mask_q == '0), clk_i, rst_ni)
   `YL_ASSERT(a_old_once, old_wait_q |-> !old_ok_q, clk_i, rst_ni)
   `YL_ASSERT_KNOWN(a_op_known, {op_valid_o, used}, clk_i, rst_ni)
+  `YL_COVER(c_fold, fold, clk_i, rst_ni)
 
 endmodule

@@ -56,7 +56,8 @@ module yl_spec_arm
     output logic                           tpl_hold_o,
     output logic         [NumSessions-1:0] spec_busy_o,
     output spec_sched_t                    spec_sched_o,
-    output commit_t                        spec_commit_o
+    output commit_t                        spec_commit_o,
+    output kill_t                          wnd_refusal_o
 );
 
   localparam int unsigned AgeW = 2;
@@ -442,43 +443,39 @@ module yl_spec_arm
           reason: rsp3_q.reason
       };
 
-  // Disarm reports wait behind arm refusals, two can be outstanding
-  logic           disarm_q;
-  logic     [1:0] pend_valid_q;
-  session_t       pend_session_q[2];
-  refuse_e        pend_reason_q [2];
-  logic           refuse_evt;
-  logic           pend_pop;
+  // Report a disarm in the cycle of its strat_disarm_o pulse. A refused ARM that meets it is held
+  // for one cycle and goes ahead of the next refusal. Each disarm comes after the accepted ARM of
+  // its frame, whose response slot carries no event, so one held refusal is enough.
+  logic     disarm_q;
+  session_t disarm_session_q;
+  refuse_e  disarm_reason_q;
+  logic     held_q;
+  session_t held_session_q;
+  refuse_e  held_reason_q;
+  logic     refuse_evt;
 
   assign refuse_evt = rsp3_q.valid && rsp3_q.op == STRAT_ARM && rsp3_q.reason != REFUSE_NONE;
-  assign pend_pop   = !refuse_evt && pend_valid_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      disarm_q     <= 1'b0;
-      pend_valid_q <= '0;
-      for (int i = 0; i < 2; i++) begin
-        pend_session_q[i] <= '0;
-        pend_reason_q[i]  <= REFUSE_NONE;
-      end
+      disarm_q         <= 1'b0;
+      disarm_session_q <= '0;
+      disarm_reason_q  <= REFUSE_NONE;
+      held_q           <= 1'b0;
+      held_session_q   <= '0;
+      held_reason_q    <= REFUSE_NONE;
     end else begin
       disarm_q <= disarm_event;
-      if (pend_pop) begin
-        pend_valid_q[0]   <= pend_valid_q[1];
-        pend_session_q[0] <= pend_session_q[1];
-        pend_reason_q[0]  <= pend_reason_q[1];
-        pend_valid_q[1]   <= 1'b0;
-      end
       if (disarm_event) begin
-        if (pend_pop ? !pend_valid_q[1] : !pend_valid_q[0]) begin
-          pend_valid_q[0]   <= 1'b1;
-          pend_session_q[0] <= session_q;
-          pend_reason_q[0]  <= disarm_reason;
-        end else begin
-          pend_valid_q[1]   <= 1'b1;
-          pend_session_q[1] <= session_q;
-          pend_reason_q[1]  <= disarm_reason;
-        end
+        disarm_session_q <= session_q;
+        disarm_reason_q  <= disarm_reason;
+      end
+
+      // Keep the held refusal behind a disarm, otherwise replace it by the refusal of this cycle
+      held_q <= disarm_q ? (held_q || refuse_evt) : (held_q && refuse_evt);
+      if (!(disarm_q && held_q)) begin
+        held_session_q <= rsp3_q.session;
+        held_reason_q  <= rsp3_q.reason;
       end
     end
   end
@@ -486,14 +483,18 @@ module yl_spec_arm
   always_comb begin
     evt_o      = '0;
     evt_o.code = EVT_ARM_REFUSED;
-    if (refuse_evt) begin
+    if (disarm_q) begin
+      evt_o.valid   = 1'b1;
+      evt_o.session = disarm_session_q;
+      evt_o.reason  = 8'(disarm_reason_q);
+    end else if (held_q) begin
+      evt_o.valid   = 1'b1;
+      evt_o.session = held_session_q;
+      evt_o.reason  = 8'(held_reason_q);
+    end else if (refuse_evt) begin
       evt_o.valid   = 1'b1;
       evt_o.session = rsp3_q.session;
       evt_o.reason  = 8'(rsp3_q.reason);
-    end else if (pend_valid_q[0]) begin
-      evt_o.valid   = 1'b1;
-      evt_o.session = pend_session_q[0];
-      evt_o.reason  = 8'(pend_reason_q[0]);
     end
   end
 
@@ -501,14 +502,15 @@ module yl_spec_arm
 
   // Towards the scheduler, the commit ports and the staging path
   always_comb begin
-    spec_sched_o         = '0;
-    spec_sched_o.armed   = live_q && !started_q;
-    spec_sched_o.reserve = reserve_q;
-    spec_sched_o.go      = go;
-    spec_sched_o.session = session_q;
-    spec_sched_o.seq     = seq_q;
-    spec_sched_o.len     = len_t'(desc_q.len);
-    spec_sched_o.sum     = sum_q;
+    spec_sched_o          = '0;
+    spec_sched_o.armed    = live_q && !started_q;
+    spec_sched_o.reserve  = reserve_q;
+    spec_sched_o.go       = go;
+    spec_sched_o.ack_hold = reserve_q || committed_q;
+    spec_sched_o.session  = session_q;
+    spec_sched_o.seq      = seq_q;
+    spec_sched_o.len      = len_t'(desc_q.len);
+    spec_sched_o.sum      = sum_q;
   end
 
   always_comb begin
@@ -520,6 +522,19 @@ module yl_spec_arm
     spec_commit_o.sum     = sum_q;
   end
 
+  // Report a window refusal to the probe timer owner
+  kill_t wnd_refusal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wnd_refusal_q <= '0;
+    end else begin
+      wnd_refusal_q.valid   <= chk_q && (arm_reason == REFUSE_WINDOW);
+      wnd_refusal_q.session <= cand_session_q;
+    end
+  end
+
+  assign wnd_refusal_o  = wnd_refusal_q;
   assign spec_busy_o    = busy_q;
   assign init_o         = cand;
   assign cand_session_o = cand_session_q;
@@ -552,7 +567,7 @@ module yl_spec_arm
              tx_end_i.valid && live_q && started_q && cancelled_q |-> tx_end_i.aborted, clk_i,
              rst_ni)
   `YL_ASSERT(a_header_built, arm_accept |-> hdr_valid_i[cand_session_q], clk_i, rst_ni)
-  `YL_ASSERT(a_disarm_queue, disarm_event |-> !(pend_valid_q[1] && !pend_pop), clk_i, rst_ni)
+  `YL_ASSERT_NEVER(a_one_held, disarm_q && held_q && refuse_evt, clk_i, rst_ni)
   `YL_ASSERT_KNOWN(a_go_known, go, clk_i, rst_ni)
 
 endmodule

@@ -4,6 +4,7 @@
 
 module yl_spec_build
   import yl_pkg::*;
+  import yl_spec_pkg::*;
 #(
     parameter int unsigned NumSessions = NUM_SESSIONS,
     localparam int unsigned RowW = 256,
@@ -37,8 +38,7 @@ module yl_spec_build
 );
 
   // Header image, up to nine words
-  localparam int unsigned HdrWords = 9;
-  localparam int unsigned HdrW = 64 * HdrWords;
+  localparam int unsigned HdrWords = HDR_WORDS;
   localparam int unsigned IpBase = 14;
   localparam int unsigned VlanBytes = 4;
   localparam int unsigned PayloadLane = 54;
@@ -50,62 +50,6 @@ module yl_spec_build
   localparam int unsigned WordIdxW = 11;
   localparam int unsigned HalfIdxW = 9;
   localparam int unsigned LineCntW = 8;
-
-  // Byte offsets from the start of the IPv4 header
-  localparam int unsigned OffIpLen = 2;
-  localparam int unsigned OffIpCsum = 10;
-  localparam int unsigned OffSeq = 24;
-  localparam int unsigned OffAck = 28;
-  localparam int unsigned OffDoff = 32;
-  localparam int unsigned OffWnd = 34;
-  localparam int unsigned OffTcpCsum = 36;
-  localparam int unsigned OffOpt = 40;
-
-  typedef logic [HdrW-1:0] hdr_t;
-
-  typedef struct packed {
-    logic [15:0] ip_len;
-    csum_t       ip_csum;
-    seq_t        seq;
-    seq_t        ack;
-    logic [15:0] flag_word;
-    logic [15:0] wnd;
-    logic        syn;
-    logic [15:0] mss;
-    logic [3:0]  wscale;
-  } fields_t;
-
-  function automatic hdr_t put16(hdr_t hdr, int unsigned pos, logic [15:0] value);
-    hdr[8*pos+:8]     = value[15:8];
-    hdr[8*(pos+1)+:8] = value[7:0];
-    return hdr;
-  endfunction
-
-  function automatic hdr_t put32(hdr_t hdr, int unsigned pos, logic [31:0] value);
-    hdr = put16(hdr, pos, value[31:16]);
-    hdr = put16(hdr, pos + 2, value[15:0]);
-    return hdr;
-  endfunction
-
-  // Overlay the per-frame fields on the template rows
-  function automatic hdr_t place_fields(logic [2*RowW-1:0] rows, int unsigned ip_base, fields_t f);
-    hdr_t hdr;
-    hdr = hdr_t'(rows);
-    hdr[8*60+:32] = '0;
-    hdr = put16(hdr, ip_base + OffIpLen, f.ip_len);
-    hdr = put16(hdr, ip_base + OffIpCsum, f.ip_csum);
-    hdr = put32(hdr, ip_base + OffSeq, f.seq);
-    hdr = put32(hdr, ip_base + OffAck, f.ack);
-    hdr = put16(hdr, ip_base + OffDoff, f.flag_word);
-    hdr = put16(hdr, ip_base + OffWnd, f.wnd);
-    if (f.syn) begin
-      hdr = put16(hdr, ip_base + OffOpt, 16'h0204);
-      hdr = put16(hdr, ip_base + OffOpt + 2, f.mss);
-      hdr = put16(hdr, ip_base + OffOpt + 4, 16'h0103);
-      hdr = put16(hdr, ip_base + OffOpt + 6, {8'h03, 4'h0, f.wscale});
-    end
-    return hdr;
-  endfunction
 
   function automatic tcp_flags_t frame_flags(tx_class_e cls, ctl_kind_e kind);
     tcp_flags_t flags;
@@ -152,19 +96,21 @@ module yl_spec_build
   assign prep_no_ack = prep_syn ||
       ((prep_desc_i.cls == CLS_CTRL) && (prep_desc_i.kind == CTL_RST_ANSWER));
 
-  session_t       p_session_q;
-  len_t           p_len_q;
-  csum_t          p_sum_q;
-  fields_t        p_fields_q;
-  logic           p_vlan_q;
-  len_t           p_tcp_len_q;
-  len_t           p_pay_end_q;
-  logic     [4:0] stage_q;
-  logic           hdr_done_q;
+  session_t          p_session_q;
+  logic              p_pure_ack_q;
+  len_t              p_len_q;
+  csum_t             p_sum_q;
+  hdr_fields_t       p_fields_q;
+  logic              p_vlan_q;
+  len_t              p_tcp_len_q;
+  len_t              p_pay_end_q;
+  logic        [4:0] stage_q;
+  logic              hdr_done_q;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
       p_session_q <= prep_desc_i.session;
+      p_pure_ack_q <= (prep_desc_i.cls == CLS_CTRL) && (prep_desc_i.kind == CTL_ACK);
       p_len_q <= prep_desc_i.len;
       p_sum_q <= prep_desc_i.sum;
       p_vlan_q <= vlan_i[prep_desc_i.session];
@@ -246,8 +192,8 @@ module yl_spec_build
   end
 
   // Lay out the header, then drop the TCP checksum into it
-  hdr_t    p_hdr_q;
-  fields_t fields;
+  frame_hdr_t  p_hdr_q;
+  hdr_fields_t fields;
 
   always_comb begin
     fields         = p_fields_q;
@@ -261,9 +207,9 @@ module yl_spec_build
     end
     if (stage_q[4]) begin
       if (p_vlan_q) begin
-        p_hdr_q <= put16(p_hdr_q, IpBase + VlanBytes + OffTcpCsum, tcp_csum);
+        p_hdr_q <= put16(p_hdr_q, IpBase + VlanBytes + OFF_TCP_CSUM, tcp_csum);
       end else begin
-        p_hdr_q <= put16(p_hdr_q, IpBase + OffTcpCsum, tcp_csum);
+        p_hdr_q <= put16(p_hdr_q, IpBase + OFF_TCP_CSUM, tcp_csum);
       end
     end
   end
@@ -320,12 +266,15 @@ module yl_spec_build
 
   assign pre_want = slot_busy_q && (pre_req_q < p_pre_need);
 
-  // Drop a frame of the armed session, which would carry a stale sequence after the armed frame
+  // Drop a frame of the armed session, which would carry a stale sequence after the armed frame.
+  // A pure ACK is kept until the frame is committed or the port reserved, because until then it
+  // can only start ahead of the armed frame, at the same sequence.
   logic drop_q;
   logic drop_now;
   logic prepared;
 
-  assign drop_now = slot_busy_q && !start && spec_i.armed && (p_session_q == spec_i.session);
+  assign drop_now = slot_busy_q && !start && spec_i.armed && (p_session_q == spec_i.session) &&
+                    (spec_i.ack_hold || !p_pure_ack_q);
   assign prepared = hdr_done_q && (pre_rx_q == p_pre_need);
 
   // Prep slot control, a dropped frame finishes its reads before the slot is freed
@@ -360,37 +309,37 @@ module yl_spec_build
   assign unused_spec = ^{spec_i.reserve, spec_i.go, spec_i.seq, spec_i.len, spec_i.sum};
 
   // Stream state, loaded at the start
-  hdr_t                       st_hdr_q;
-  logic                       out_valid_q;
-  tx_word_t                   out_q;
-  logic     [   WordIdxW-1:0] st_k_q;
-  logic     [   WordIdxW-1:0] st_last_k_q;
-  logic     [            7:0] st_last_keep_q;
-  logic     [   WordIdxW-1:0] st_k0_q;
-  logic     [            7:0] st_pay_mask_q;
-  logic     [            2:0] st_rotate_q;
-  logic     [   HalfIdxW-1:0] st_half_q;
-  logic     [   LineCntW-1:0] st_lines_q;
-  logic     [   LineCntW-1:0] st_req_q;
-  logic     [   LineCntW-1:0] st_rx_q;
-  logic     [     LINE_W-1:0] st_line_base_q;
-  session_t                   st_session_q;
-  seq_t                       st_ack_q;
-  logic     [LINE_DATA_W-1:0] ring_q         [RingLines];
+  frame_hdr_t                   st_hdr_q;
+  logic                         out_valid_q;
+  tx_word_t                     out_q;
+  logic       [   WordIdxW-1:0] st_k_q;
+  logic       [   WordIdxW-1:0] st_last_k_q;
+  logic       [            7:0] st_last_keep_q;
+  logic       [   WordIdxW-1:0] st_k0_q;
+  logic       [            7:0] st_pay_mask_q;
+  logic       [            2:0] st_rotate_q;
+  logic       [   HalfIdxW-1:0] st_half_q;
+  logic       [   LineCntW-1:0] st_lines_q;
+  logic       [   LineCntW-1:0] st_req_q;
+  logic       [   LineCntW-1:0] st_rx_q;
+  logic       [     LINE_W-1:0] st_line_base_q;
+  session_t                     st_session_q;
+  seq_t                         st_ack_q;
+  logic       [LINE_DATA_W-1:0] ring_q         [RingLines];
 
   // Compute the next word
-  logic     [   WordIdxW-1:0] k;
-  logic     [           63:0] hdr_word;
-  logic     [           63:0] half_low;
-  logic     [           63:0] half_high;
-  logic     [          127:0] half_pair;
-  logic     [           63:0] pay_word;
-  logic     [            7:0] pay_lanes;
-  logic     [            7:0] keep;
-  logic     [           63:0] pay_bits;
-  logic     [           63:0] keep_bits;
-  logic     [   HalfIdxW-1:0] half_next;
-  tx_word_t                   next_word;
+  logic       [   WordIdxW-1:0] k;
+  logic       [           63:0] hdr_word;
+  logic       [           63:0] half_low;
+  logic       [           63:0] half_high;
+  logic       [          127:0] half_pair;
+  logic       [           63:0] pay_word;
+  logic       [            7:0] pay_lanes;
+  logic       [            7:0] keep;
+  logic       [           63:0] pay_bits;
+  logic       [           63:0] keep_bits;
+  logic       [   HalfIdxW-1:0] half_next;
+  tx_word_t                     next_word;
 
   assign k         = st_k_q;
   assign half_next = st_half_q + HalfIdxW'(1);

@@ -59,43 +59,8 @@ module yl_spec_late
   localparam int unsigned RingRows = 4;
   localparam logic [15:0] FlagWord = 16'h5018;
 
-  // Byte offsets from the start of the IPv4 header
-  localparam int unsigned OffIpLen = 2;
-  localparam int unsigned OffIpCsum = 10;
-  localparam int unsigned OffSeq = 24;
-  localparam int unsigned OffAck = 28;
-  localparam int unsigned OffDoff = 32;
-  localparam int unsigned OffWnd = 34;
-  localparam int unsigned OffTcpCsum = 36;
-
+  // The staged header is the low part of the shared header image
   typedef logic [HdrW-1:0] hdr_t;
-
-  function automatic hdr_t put16(hdr_t hdr, int unsigned pos, logic [15:0] value);
-    hdr[8*pos+:8]     = value[15:8];
-    hdr[8*(pos+1)+:8] = value[7:0];
-    return hdr;
-  endfunction
-
-  function automatic hdr_t put32(hdr_t hdr, int unsigned pos, logic [31:0] value);
-    hdr = put16(hdr, pos, value[31:16]);
-    hdr = put16(hdr, pos + 2, value[15:0]);
-    return hdr;
-  endfunction
-
-  // Lay the per-frame fields over the session header rows
-  function automatic hdr_t place_fields(logic [2*RowW-1:0] rows, int unsigned ip_base,
-                                        logic [15:0] ip_len, seq_t seq, seq_t ack,
-                                        logic [15:0] wnd);
-    hdr_t hdr;
-    hdr = hdr_t'(rows);
-    hdr[8*60+:32] = '0;
-    hdr = put16(hdr, ip_base + OffIpLen, ip_len);
-    hdr = put32(hdr, ip_base + OffSeq, seq);
-    hdr = put32(hdr, ip_base + OffAck, ack);
-    hdr = put16(hdr, ip_base + OffDoff, FlagWord);
-    hdr = put16(hdr, ip_base + OffWnd, wnd);
-    return hdr;
-  endfunction
 
   // Value bytes that a field of this width keeps
   function automatic logic [63:0] width_mask(logic [3:0] width);
@@ -218,17 +183,28 @@ module yl_spec_late
   logic        [RowW-1:0] row_low;
   int unsigned            ip_base;
 
+  hdr_fields_t            fields;
+
   assign row_low = hdr_rd_data_i;
   assign ip_base = vlan_q ? IpBase + VlanBytes : IpBase;
 
+  // The IPv4 checksum is dropped in a cycle later
+  always_comb begin
+    fields           = '0;
+    fields.ip_len    = ip_len;
+    fields.seq       = seq_i;
+    fields.ack       = ack_i;
+    fields.flag_word = FlagWord;
+    fields.wnd       = rcv_wnd_i;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (stage_q[1]) begin
-      hdr_q <= place_fields({row_high_q, row_low}, ip_base, ip_len, seq_i, ack_i, rcv_wnd_i);
-    end
-    if (stage_q[2]) hdr_q <= put16(hdr_q, ip_base + OffIpCsum, ip_csum_q);
+    if (stage_q[1]) hdr_q <= hdr_t'(place_fields({row_high_q, row_low}, ip_base, fields));
+    if (stage_q[2]) hdr_q <= hdr_t'(put16(frame_hdr_t'(hdr_q), ip_base + OFF_IP_CSUM, ip_csum_q));
 
     // A folded sum of 0xFFFF goes out as 0x0000
-    if (stage_q[3]) hdr_q <= put16(hdr_q, ip_base + OffTcpCsum, ~tcp_folded);
+    if (stage_q[3])
+      hdr_q <= hdr_t'(put16(frame_hdr_t'(hdr_q), ip_base + OFF_TCP_CSUM, ~tcp_folded));
   end
 
   // Presented word and stream state
@@ -417,8 +393,8 @@ module yl_spec_late
       logic [          31:0] csa_three;
       kept = NUM_FIELDS'(s) | (NUM_FIELDS'(1) << bind_field_i);
       csa_three = eac_csa(fix_src[kept], csa_two[31:16], csa_two[15:0]);
-      fix_d[s] = (bind_i && (kept != NUM_FIELDS'(s))) ? eac_add(csa_three[31:16], csa_three[15:0]) :
-          fix_src[s];
+      fix_d[s] = (bind_i && (kept != NUM_FIELDS'(s))) ?
+          csum_add(csa_three[31:16], csa_three[15:0]) : fix_src[s];
     end
   end
 

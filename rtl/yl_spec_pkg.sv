@@ -29,6 +29,70 @@ package yl_spec_pkg;
     tpl_field_t [NUM_FIELDS-1:0] field;
   } tpl_desc_t;
 
+  // Frame header from the preamble word on, long enough for a SYN with options. The
+  // speculative staging path keeps the low 8 words of it.
+  localparam int unsigned HDR_WORDS = 9;
+  localparam int unsigned HDR_W = 64 * HDR_WORDS;
+  localparam int unsigned HDR_ROWS_W = 512;
+
+  typedef logic [HDR_W-1:0] frame_hdr_t;
+
+  // Byte offsets from the start of the IPv4 header
+  localparam int unsigned OFF_IP_LEN = 2;
+  localparam int unsigned OFF_IP_CSUM = 10;
+  localparam int unsigned OFF_SEQ = 24;
+  localparam int unsigned OFF_ACK = 28;
+  localparam int unsigned OFF_DOFF = 32;
+  localparam int unsigned OFF_WND = 34;
+  localparam int unsigned OFF_TCP_CSUM = 36;
+  localparam int unsigned OFF_OPT = 40;
+
+  // Per-frame header fields
+  typedef struct packed {
+    logic [15:0] ip_len;
+    csum_t       ip_csum;
+    seq_t        seq;
+    seq_t        ack;
+    logic [15:0] flag_word;
+    logic [15:0] wnd;
+    logic        syn;
+    logic [15:0] mss;
+    logic [3:0]  wscale;
+  } hdr_fields_t;
+
+  function automatic frame_hdr_t put16(frame_hdr_t hdr, int unsigned pos, logic [15:0] value);
+    hdr[8*pos+:8]     = value[15:8];
+    hdr[8*(pos+1)+:8] = value[7:0];
+    return hdr;
+  endfunction
+
+  function automatic frame_hdr_t put32(frame_hdr_t hdr, int unsigned pos, logic [31:0] value);
+    hdr = put16(hdr, pos, value[31:16]);
+    hdr = put16(hdr, pos + 2, value[15:0]);
+    return hdr;
+  endfunction
+
+  // Overlay the per-frame fields on the two session header rows
+  function automatic frame_hdr_t place_fields(logic [HDR_ROWS_W-1:0] rows, int unsigned ip_base,
+                                              hdr_fields_t f);
+    frame_hdr_t hdr;
+    hdr = frame_hdr_t'(rows);
+    hdr[8*60+:32] = '0;
+    hdr = put16(hdr, ip_base + OFF_IP_LEN, f.ip_len);
+    hdr = put16(hdr, ip_base + OFF_IP_CSUM, f.ip_csum);
+    hdr = put32(hdr, ip_base + OFF_SEQ, f.seq);
+    hdr = put32(hdr, ip_base + OFF_ACK, f.ack);
+    hdr = put16(hdr, ip_base + OFF_DOFF, f.flag_word);
+    hdr = put16(hdr, ip_base + OFF_WND, f.wnd);
+    if (f.syn) begin
+      hdr = put16(hdr, ip_base + OFF_OPT, 16'h0204);
+      hdr = put16(hdr, ip_base + OFF_OPT + 2, f.mss);
+      hdr = put16(hdr, ip_base + OFF_OPT + 4, 16'h0103);
+      hdr = put16(hdr, ip_base + OFF_OPT + 6, {8'h03, 4'h0, f.wscale});
+    end
+    return hdr;
+  endfunction
+
   // Swap the bytes of a 16-bit word
   function automatic csum_t swap16(csum_t value);
     return {value[7:0], value[15:8]};
@@ -43,20 +107,10 @@ package yl_spec_pkg;
     return {sum, carry[14:0], carry[15]};
   endfunction
 
-  // Ones' complement add, end-around carry by carry select
-  function automatic csum_t eac_add(csum_t a, csum_t b);
-    logic  [16:0] plain;
-    csum_t        plus_one;
-    plain    = {1'b0, a} + {1'b0, b};
-    plus_one = a + b + 16'd1;
-    return plain[16] ? plus_one[15:0] : plain[15:0];
-  endfunction
 
   // Fold a wide integer sum to 16 bits
   function automatic csum_t fold24(logic [23:0] value);
-    logic [16:0] once;
-    once = {1'b0, value[15:0]} + {9'd0, value[23:16]};
-    return once[15:0] + {15'd0, once[16]};
+    return csum_add(value[15:0], csum_t'(value[23:16]));
   endfunction
 
 endpackage

@@ -53,6 +53,7 @@ module yl_spec_tx
     input  logic         [LINE_DATA_W-1:0] bank_rd_data_i,
     output cap_wr_t                        cap_wr_o,
     output commit_t                        spec_commit_o,
+    output kill_t                          wnd_refusal_o,
     output evt_t                           evt_o
 );
 
@@ -62,10 +63,14 @@ module yl_spec_tx
   // Per-session inputs of the builder
   logic [15:0] sess_mss[NumSessions];
   seq_t        rcv_nxt [NumSessions];
+  logic [ 3:0] shift   [NumSessions];
+  logic [ 3:0] wscale  [NumSessions];
 
   for (genvar s = 0; s < NumSessions; s++) begin : g_sess
     assign sess_mss[s] = sess_cfg_i[s].mss;
     assign rcv_nxt[s]  = status_i[s].rcv_nxt;
+    assign shift[s]    = sess_cfg_i[s].wscale_en ? sess_cfg_i[s].rcv_wscale : cfg_i.rcv_wscale;
+    assign wscale[s]   = (shift[s] > MAX_WSCALE) ? MAX_WSCALE : shift[s];
   end
 
   // Session header templates
@@ -107,7 +112,7 @@ module yl_spec_tx
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .rcv_wnd_i           (cfg_i.rcv_wnd),
-      .rcv_wscale_i        (cfg_i.rcv_wscale),
+      .rcv_wscale_i        (wscale[prep_desc_i.session]),
       .mss_i               (sess_mss),
       .rcv_nxt_i           (rcv_nxt),
       .vlan_i              (vlan),
@@ -227,7 +232,8 @@ module yl_spec_tx
       .tpl_hold_o       (hold),
       .spec_busy_o      (spec_busy_o),
       .spec_sched_o     (spec_sched_o),
-      .spec_commit_o    (spec_commit_o)
+      .spec_commit_o    (spec_commit_o),
+      .wnd_refusal_o    (wnd_refusal_o)
   );
 
   // Staging, late fields and capture

@@ -227,6 +227,8 @@ module yl_tcp_event
       res.evt_code  = EVT_RESET;
     end
 
+    res.wnd_changed = wnd_update && !check_i.wnd_same;
+
     // Leave no speculative frame or open packet behind a close
     res.kill = state_in != TCP_CLOSED && state_out == TCP_CLOSED;
 

@@ -5,7 +5,6 @@ package yl_tcp_pkg;
   import yl_pkg::*;
 
   localparam logic [15:0] DEFAULT_PEER_MSS = 16'd536;
-  localparam logic [3:0] MAX_WSCALE = 4'd14;
 
   // Work injected into the event pipeline, drained in this order within a session
   typedef enum logic [2:0] {
@@ -94,6 +93,7 @@ package yl_tcp_pkg;
     logic        dup3;
     logic        wait_restart;
     logic        accepted;
+    logic        wnd_changed;
   } evt_result_t;
 
   function automatic logic is_synchronized(tcp_state_e state);

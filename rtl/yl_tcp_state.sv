@@ -36,12 +36,14 @@ module yl_tcp_state
     input  len_t                           unsent_len_i  [NumSessions],
     input  logic         [NumSessions-1:0] spec_busy_i,
     input  logic         [NumSessions-1:0] ing_open_i,
+    input  kill_t                          wnd_refusal_i,
     output sess_status_t                   status_o      [NumSessions],
     output logic         [NumSessions-1:0] data_req_o,
     output logic         [NumSessions-1:0] ctl_req_o,
     output ctl_kind_e                      ctl_kind_o    [NumSessions],
     output logic         [NumSessions-1:0] rst_answer_o,
     output seq_t                           rst_seq_o     [NumSessions],
+    output logic         [NumSessions-1:0] wnd_refused_o,
     output ack_note_t                      ack_note_o,
     output kill_t                          kill_o,
     output evt_t                           evt_o
@@ -129,20 +131,28 @@ module yl_tcp_state
       ack_sent_q[note_session], tx_note_i.ack
   );
 
-  // Receive window limits for the sequence check
+  // Receive window limits for the sequence check, the shift is the session's own when enabled
   logic [31:0] limit_plain_q;
-  logic [31:0] limit_scaled_q;
-  logic [ 3:0] rcv_shift;
+  logic [31:0] limit_scaled_q[NumSessions];
+  logic [ 3:0] rcv_shift     [NumSessions];
 
-  assign rcv_shift = cfg_i.rcv_wscale > MAX_WSCALE ? MAX_WSCALE : cfg_i.rcv_wscale;
+  for (genvar s = 0; s < NumSessions; s++) begin : g_rcv_shift
+    logic [3:0] shift;
+    assign shift = sess_cfg_i[s].wscale_en ? sess_cfg_i[s].rcv_wscale : cfg_i.rcv_wscale;
+    assign rcv_shift[s] = shift > MAX_WSCALE ? MAX_WSCALE : shift;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      limit_plain_q  <= '0;
-      limit_scaled_q <= '0;
+      limit_plain_q <= '0;
+      for (int s = 0; s < NumSessions; s++) begin
+        limit_scaled_q[s] <= '0;
+      end
     end else begin
-      limit_plain_q  <= {16'd0, cfg_i.rcv_wnd};
-      limit_scaled_q <= {16'd0, cfg_i.rcv_wnd} << rcv_shift;
+      limit_plain_q <= {16'd0, cfg_i.rcv_wnd};
+      for (int s = 0; s < NumSessions; s++) begin
+        limit_scaled_q[s] <= {16'd0, cfg_i.rcv_wnd} << rcv_shift[s];
+      end
     end
   end
 
@@ -228,7 +238,7 @@ module yl_tcp_state
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .rcv_limit_plain_i (limit_plain_q),
-      .rcv_limit_scaled_i(limit_scaled_q),
+      .rcv_limit_scaled_i(limit_scaled_q[check_session]),
       .ctx_i             (check_ctx),
       .hdr_i             (check_source),
       .note_same_i       (check_note_same),
@@ -512,6 +522,43 @@ module yl_tcp_state
     end
   end
 
+  // ARM refused for the window since snd_wnd last changed
+  logic     [NumSessions-1:0] wnd_refused_q;
+  logic     [NumSessions-1:0] wnd_refused_d;
+  logic                       wnd_moved;
+  logic                       wnd_moved_q;
+  session_t                   wnd_moved_session_q;
+
+  assign wnd_moved = exec_write && exec_result.wnd_changed;
+
+  // A refusal arrives a cycle after its check read the status. Drop it if the window changed
+  // at that edge, because the check then saw the old window.
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      logic stale;
+      stale = wnd_moved_q && wnd_moved_session_q == session_t'(s);
+      wnd_refused_d[s] = wnd_refused_q[s];
+      if (wnd_refusal_i.valid && wnd_refusal_i.session == session_t'(s) && !stale) begin
+        wnd_refused_d[s] = 1'b1;
+      end
+      if (open_hit[s] || (wnd_moved && exec_session == session_t'(s))) wnd_refused_d[s] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wnd_refused_q       <= '0;
+      wnd_moved_q         <= 1'b0;
+      wnd_moved_session_q <= '0;
+    end else begin
+      wnd_refused_q       <= wnd_refused_d;
+      wnd_moved_q         <= wnd_moved;
+      wnd_moved_session_q <= exec_session;
+    end
+  end
+
+  assign wnd_refused_o = wnd_refused_q;
+
   // Probe condition, checked again when the expiry is applied
   for (genvar s = 0; s < NumSessions; s++) begin : g_probe
     logic window_shut;
@@ -521,7 +568,7 @@ module yl_tcp_state
     assign segment_short = unsent_valid_i[s] && (avail_q[s][31] ||
         (avail_q[s][30:16] == '0 && unsent_len_i[s] > avail_q[s][15:0]));
     assign probe_cond[s] = fields_q[s].snd_una == snd_nxt_q[s] && !fin_sent_q[s] &&
-        (window_shut || segment_short);
+        (window_shut || segment_short || wnd_refused_q[s]);
   end
 
   // Session registers

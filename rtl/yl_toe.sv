@@ -122,6 +122,8 @@ module yl_toe
   seq_t         rst_seq        [NumSessions];
   ack_note_t    ack_note;
   kill_t        kill;
+  kill_t        wnd_refusal;
+  logic [NumSessions-1:0] wnd_refused;
   evt_t         tcp_evt;
 
   // Buffer and records
@@ -255,12 +257,14 @@ module yl_toe
     .unsent_len_i  (unsent_len),
     .spec_busy_i   (spec_busy),
     .ing_open_i    (ing_open),
+    .wnd_refusal_i (wnd_refusal),
     .status_o      (status),
     .data_req_o    (data_req),
     .ctl_req_o     (ctl_req),
     .ctl_kind_o    (ctl_kind),
     .rst_answer_o  (rst_answer),
     .rst_seq_o     (rst_seq),
+    .wnd_refused_o (wnd_refused),
     .ack_note_o    (ack_note),
     .kill_o        (kill),
     .evt_o         (tcp_evt)
@@ -282,6 +286,7 @@ module yl_toe
     .spec_commit_i       (spec_commit),
     .tx_note_i           (tx_note),
     .ack_note_i          (ack_note),
+    .wnd_refused_i       (wnd_refused),
     .bank_rd_valid_i     (bank_rd_valid),
     .bank_rd_i           (bank_rd),
     .bank_rd_ready_o     (bank_rd_ready),
@@ -384,6 +389,7 @@ module yl_toe
     .bank_rd_data_i      (bank_rd_data),
     .cap_wr_o            (cap_wr),
     .spec_commit_o       (spec_commit),
+    .wnd_refusal_o       (wnd_refusal),
     .evt_o               (spec_evt)
   );
 
@@ -558,6 +564,21 @@ module yl_toe
     logic [1:0] open_hit_q;
     logic       note_data;
     logic       note_spec;
+    logic       note_here;
+    logic       note_here_q;
+    seq_t       iss;
+    seq_t       iss_q;
+    seq_t       una_q;
+    seq_t       nxt_q;
+    logic [31:0] wnd;
+    logic [31:0] wnd_q;
+    len_t       commit_len;
+    len_t       commit_len_q;
+    logic       synced;
+    logic       ack_beyond;
+    logic [1:0] ack_beyond_q;
+    logic [FREE_W-1:0] bank_used;
+    logic [FREE_W-1:0] una_offset;
 
     assign state      = status[s].state;
     assign una        = status[s].snd_una;
@@ -570,16 +591,42 @@ module yl_toe
                         tx_note.cls inside {CLS_DATA, CLS_RTX};
     assign note_spec  = tx_note.valid && !tx_note.aborted && tx_note.session == session_t'(s) &&
                         tx_note.cls == CLS_SPEC;
+    assign note_here  = tx_note.valid && tx_note.session == session_t'(s);
+    assign iss        = sess_cfg[s].iss;
+    assign wnd        = status[s].snd_wnd;
+    assign commit_len = (ord_commit.valid && ord_commit.session == session_t'(s)) ?
+                        ord_commit.len : spec_commit.len;
+    assign synced     = !(state inside {TCP_CLOSED, TCP_SYN_SENT});
+    assign ack_beyond = rx_evt_valid && rx_evt.session == session_t'(s) && state != TCP_CLOSED &&
+                        seq_lt(nxt, rx_evt.ack);
+
+    // Offsets in the bank, counted from the start of the oldest line still held
+    assign bank_used  = FREE_W'(BANK_BYTES) - bank_free[s];
+    assign una_offset = una[FREE_W-1:0] - (tail[FREE_W-1:0] - bank_used);
 
     always_ff @(posedge clk_i or negedge rst_n) begin
       if (!rst_n) begin
         tail_q       <= '0;
         commit_hit_q <= 1'b0;
         open_hit_q   <= '0;
+        note_here_q  <= 1'b0;
+        iss_q        <= '0;
+        una_q        <= '0;
+        nxt_q        <= '0;
+        wnd_q        <= '0;
+        commit_len_q <= '0;
+        ack_beyond_q <= '0;
       end else begin
         tail_q       <= tail;
         commit_hit_q <= commit_hit;
         open_hit_q   <= {open_hit_q[0], open_hit};
+        note_here_q  <= note_here;
+        iss_q        <= iss;
+        una_q        <= una;
+        nxt_q        <= nxt;
+        wnd_q        <= wnd;
+        commit_len_q <= commit_len;
+        ack_beyond_q <= {ack_beyond_q[0], ack_beyond};
       end
     end
 
@@ -593,8 +640,26 @@ module yl_toe
                    state == TCP_CLOSED,
                clk_i, rst_n)
 
+    `YL_ASSERT(a_inv1_tail_by_length, commit_hit_q |-> tail == tail_q + seq_t'(commit_len_q), clk_i,
+               rst_n)
+    `YL_ASSERT(a_inv1_open_loads_iss,
+               open_hit_q[0] |-> tail == iss_q + seq_t'(1) && nxt == iss_q, clk_i, rst_n)
+    `YL_ASSERT(a_inv1_nxt_on_note, !note_here_q && !open_hit_q[0] |-> nxt == nxt_q, clk_i, rst_n)
+
+    // The FIN is the only sequence number beyond the commit tail
+    `YL_ASSERT(a_inv1_nxt_within_tail, seq_le(nxt, tail) || nxt == tail + seq_t'(1), clk_i, rst_n)
+
+    // Invariant 2: unacknowledged bytes stay in the part of the bank not yet freed
+    `YL_ASSERT(a_inv2_bank_not_overrun, synced |-> bank_free[s] <= FREE_W'(BANK_BYTES), clk_i, rst_n)
+    `YL_ASSERT(a_inv2_unacked_held, synced && una != tail + seq_t'(1) |-> una_offset <= bank_used,
+               clk_i, rst_n)
+
     // Invariant 4: snd_una never passes snd_nxt
     `YL_ASSERT(a_inv4_una_within_nxt, state != TCP_CLOSED |-> seq_le(una, nxt), clk_i, rst_n)
+
+    // An event is applied in its own cycle or the next, so check both
+    `YL_ASSERT(a_inv4_beyond_refused, ack_beyond_q != '0 |-> una == una_q && wnd == wnd_q, clk_i,
+               rst_n)
 
     // After its kill RST starts, a session sends nothing until it is opened again
     `YL_ASSERT_NEVER(a_silent_after_rst,
@@ -602,6 +667,61 @@ module yl_toe
                          (tx_start_spec ? spec_sched.session == session_t'(s) :
                                           prep_session_q == session_t'(s)),
                      clk_i, rst_n)
+  end
+
+  // Scheduler waits in decisions. The counters read the scheduler's picks by hierarchical name,
+  // because no port carries them.
+  localparam int unsigned SchedAgeLimit = 4;
+  localparam int unsigned ClassWaitBound = SchedAgeLimit + 2;
+  localparam int unsigned SessionWaitBound = NumSessions * ClassWaitBound + NumSessions - 1;
+
+  logic [2:0] class_lost_q [3];
+
+  for (genvar c = 0; c < 3; c++) begin : g_class_wait
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        class_lost_q[c] <= '0;
+      end else if (u_tx_sched.decide) begin
+        if (u_tx_sched.class_win[c]) class_lost_q[c] <= '0;
+        else if (u_tx_sched.class_has[c] && class_lost_q[c] != '1)
+          class_lost_q[c] <= class_lost_q[c] + 3'd1;
+      end
+    end
+
+    `YL_ASSERT(a_class_wait_bound, class_lost_q[c] <= 3'(ClassWaitBound), clk_i, rst_n)
+  end
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_session_wait
+    logic       data_elig_q;
+    logic       ctl_elig_q;
+    logic [7:0] data_lost_q;
+    logic [7:0] ctl_lost_q;
+    logic       data_won;
+    logic       ctl_won;
+
+    assign data_won = u_tx_sched.class_win[1] && u_tx_sched.win_session == session_t'(s);
+    assign ctl_won  = u_tx_sched.class_win[2] && u_tx_sched.win_session == session_t'(s);
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        data_elig_q <= 1'b0;
+        ctl_elig_q  <= 1'b0;
+        data_lost_q <= '0;
+        ctl_lost_q  <= '0;
+      end else begin
+        data_elig_q <= u_tx_sched.data_elig[s];
+        ctl_elig_q  <= u_tx_sched.ctl_elig[s];
+        if (u_tx_sched.decide) begin
+          if (data_won) data_lost_q <= '0;
+          else if (data_elig_q && data_lost_q != '1) data_lost_q <= data_lost_q + 8'd1;
+          if (ctl_won) ctl_lost_q <= '0;
+          else if (ctl_elig_q && ctl_lost_q != '1) ctl_lost_q <= ctl_lost_q + 8'd1;
+        end
+      end
+    end
+
+    `YL_ASSERT(a_data_wait_bound, data_lost_q <= 8'(SessionWaitBound), clk_i, rst_n)
+    `YL_ASSERT(a_ctl_wait_bound, ctl_lost_q <= 8'(SessionWaitBound), clk_i, rst_n)
   end
 `endif
 

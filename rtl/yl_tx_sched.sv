@@ -43,6 +43,11 @@ module yl_tx_sched
   localparam int unsigned AgeW = $clog2(AgeLimit + 1);
   localparam int unsigned RtxHoldCycles = 2;
 
+  // Below 2, control can starve while retransmit and data age in turn
+  if (AgeLimit < 2) begin : g_bad_age_limit
+    $error("AgeLimit must be at least 2");
+  end
+
   // Class slots for aging, in priority order
   localparam int unsigned NumClasses = 3;
   localparam int unsigned SlotRtx = 0;
@@ -124,6 +129,7 @@ module yl_tx_sched
   logic [NumSessions-1:0] kill_now;
   logic [NumSessions-1:0] killed;
   logic [NumSessions-1:0] armed_mask;
+  logic [NumSessions-1:0] ctl_armed_mask;
   logic [NumSessions-1:0] ctl_rst;
   logic [NumSessions-1:0] open_now;
 
@@ -131,6 +137,7 @@ module yl_tx_sched
     for (int s = 0; s < NumSessions; s++) begin
       kill_now[s]   = kill_i.valid && (kill_i.session == session_t'(s));
       armed_mask[s] = spec_i.armed && (spec_i.session == session_t'(s));
+      ctl_armed_mask[s] = armed_mask[s] && (spec_i.ack_hold || ctl_kind_q[s] != CTL_ACK);
       ctl_rst[s]    = ctl_kind_q[s] == CTL_RST || ctl_kind_q[s] == CTL_RST_ANSWER;
       open_now[s]   = cmd_i.valid && (cmd_i.op == CMD_OPEN) && (cmd_i.session == session_t'(s));
     end
@@ -157,7 +164,7 @@ module yl_tx_sched
 
   assign busy = in_flight_q | spec_flight_mask;
   assign data_elig = data_req_q & ~busy & hdr_valid_i & ~killed & ~armed_mask;
-  assign ctl_elig = ctl_req_q & ~busy & hdr_valid_i & ~(killed & ~ctl_rst) & ~armed_mask;
+  assign ctl_elig = ctl_req_q & ~busy & hdr_valid_i & ~(killed & ~ctl_rst) & ~ctl_armed_mask;
   assign rtx_elig  = rtx_req_valid_q && (rtx_hold_q == '0)
                   && !busy[rtx_req_q.session] && hdr_valid_i[rtx_req_q.session]
                   && !killed[rtx_req_q.session] && !armed_mask[rtx_req_q.session];
@@ -209,7 +216,9 @@ module yl_tx_sched
   // Drop picks made before a kill of their session became visible. A pick made the cycle before
   // an arm still wins, because masking it here could keep a class from ever winning, and the
   // builder drops that frame.
-  assign class_has[SlotRtx] = rtx_pick_q && !killed[rtx_req_q.session];
+  // Take a retransmission only while it is still offered, because an offer covered by an ACK in
+  // the meantime is withdrawn and its record can be reclaimed.
+  assign class_has[SlotRtx] = rtx_pick_q && rtx_req_valid_i && !killed[rtx_req_q.session];
   assign class_has[SlotData] = data_pick_q.found && !killed[data_pick_q.session];
   assign class_has[SlotCtrl] = ctl_pick_q.found
                             && !(killed[ctl_pick_q.session] && !ctl_rst[ctl_pick_q.session]);
@@ -296,9 +305,11 @@ module yl_tx_sched
   tx_desc_t desc;
   seq_t     sel_snd_nxt;
   seq_t     sel_snd_una;
+  seq_t     sel_tail;
 
   assign sel_snd_nxt = status_i[sel_q.session].snd_nxt;
   assign sel_snd_una = status_i[sel_q.session].snd_una;
+  assign sel_tail    = status_i[sel_q.session].commit_tail;
 
   always_comb begin
     desc         = '0;
@@ -319,6 +330,7 @@ module yl_tx_sched
       default: begin
         unique case (sel_q.kind)
           CTL_SYN:        desc.seq = sel_snd_una;
+          CTL_FIN:        desc.seq = sel_tail;
           CTL_PROBE:      desc.seq = sel_snd_una - seq_t'(1);
           CTL_RST_ANSWER: desc.seq = sel_q.answer_seq;
           default:        desc.seq = sel_snd_nxt;
@@ -510,9 +522,14 @@ module yl_tx_sched
   `YL_ASSERT(a_go_armed, spec_i.go && !tx_start_q |-> spec_i.armed, clk_i, rst_ni)
   `YL_ASSERT(a_reserve_blocks, tx_start_q && !tx_start_spec_q |-> !$past(spec_i.reserve), clk_i,
              rst_ni)
-  `YL_ASSERT(a_no_decide_armed, decide |-> !$past(spec_i.armed) || $past(spec_i.session) != win_session,
+  `YL_ASSERT(a_no_decide_armed,
+             decide |-> !$past(spec_i.armed) || $past(spec_i.session) != win_session ||
+                        ($past(!spec_i.ack_hold) && class_win[SlotCtrl]),
              clk_i, rst_ni)
-  `YL_ASSERT(a_armed_not_granted, ord_grant |-> !(spec_i.armed && held_desc_q.session == spec_i.session),
+  `YL_ASSERT(a_armed_not_granted,
+             ord_grant |-> !(spec_i.armed && held_desc_q.session == spec_i.session) ||
+                           (!spec_i.ack_hold && held_desc_q.cls == CLS_CTRL &&
+                            held_desc_q.kind == CTL_ACK),
              clk_i, rst_ni)
 
   // Arms are refused for unsent data and retransmissions, so only a pure ACK or a probe is dropped

@@ -26,6 +26,7 @@ module tb_rtx;
       .spec_commit_i       (vif.spec_commit),
       .tx_note_i           (vif.tx_note),
       .ack_note_i          (vif.ack_note),
+      .wnd_refused_i       (vif.wnd_refused),
       .bank_rd_valid_i     (vif.bank_rd_valid),
       .bank_rd_i           (vif.bank_rd),
       .bank_rd_ready_o     (vif.bank_rd_ready),

@@ -17,6 +17,7 @@ interface tb_rtx_if (
   commit_t                         spec_commit;
   tx_note_t                        tx_note;
   ack_note_t                       ack_note;
+  logic         [NUM_SESSIONS-1:0] wnd_refused;
   logic                            bank_rd_valid;
   bank_rd_t                        bank_rd;
   logic                            bank_rd_ready;

@@ -256,6 +256,8 @@ package tb_rtx_pkg;
     bit               ack_advanced        [NUM_SESSIONS];
     bit               dup_now             [NUM_SESSIONS];
     bit               wait_now            [NUM_SESSIONS];
+    bit               refused             [NUM_SESSIONS];
+    bit               rtx_hold;
     tx_desc_t         rtx_offer_prev;
     bit               rtx_offer_seen;
     int               rtx_session;
@@ -286,6 +288,7 @@ package tb_rtx_pkg;
     function new(virtual tb_rtx_if vif);
       int unsigned seed;
       this.vif = vif;
+      vif.wnd_refused = '0;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       if (!$value$plusargs("test=%s", test)) test = "random";
       if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
@@ -399,6 +402,7 @@ package tb_rtx_pkg;
         st.commit_tail = model.tail[s];
         st.eff_mss = 16'd1460;
         vif.status[s] = st;
+        vif.wnd_refused[s] = refused[s];
       end
     endfunction
 
@@ -579,8 +583,8 @@ package tb_rtx_pkg;
         bit starved;
         in_wait = model.state[s] == TCP_TIME_WAIT;
         starved = (model.state[s] == TCP_ESTABLISHED || model.state[s] == TCP_CLOSE_WAIT) &&
-                  model.una[s] == model.nxt[s] && vif.unsent_valid[s] &&
-                  32'(vif.unsent_len[s]) > model.wnd[s];
+                  model.una[s] == model.nxt[s] &&
+                  ((vif.unsent_valid[s] && 32'(vif.unsent_len[s]) > model.wnd[s]) || refused[s]);
         synced_state = model.state[s] != TCP_CLOSED && model.state[s] != TCP_SYN_SENT;
         outstanding = model.una[s] != model.nxt[s] && model.state[s] != TCP_CLOSED && !in_wait;
         expire = t_run[s] && vif.tick && t_count[s] <= 1;
@@ -613,8 +617,13 @@ package tb_rtx_pkg;
           t_backoff[s] = 0;
         end else if (outstanding && !t_limit[s]) begin
           if (!t_run[s] || t_probe[s]) begin
+            // A timer starts from the registers as they are now
+            longint start;
+            start = longint'(vif.cfg.rto_init) << t_backoff[s];
+            if (start > longint'(vif.cfg.rto_max)) start = longint'(vif.cfg.rto_max);
             t_run[s]   = 1;
             t_probe[s] = 0;
+            t_rto[s]   = 32'(start);
             t_count[s] = t_rto[s];
           end else if (expire) begin
             if (t_backoff[s] == vif.cfg.retry_limit) begin
@@ -685,7 +694,8 @@ package tb_rtx_pkg;
           rtx_frames++;
         end
       end
-      if (rtx_session < 0 && vif.rtx_req_valid && rtx_offer_seen && rng.chance(70)) begin
+      if (rtx_session < 0 && vif.rtx_req_valid && rtx_offer_seen && !rtx_hold &&
+          rng.chance(70)) begin
         tx_desc_t desc;
         desc = vif.rtx_req;
         vif.rtx_req_pop = 1'b1;
@@ -1805,6 +1815,65 @@ package tb_rtx_pkg;
       ack_to(s, model.nxt[s]);
       run_for(10);
       $display("[%0t] window opened, probes stopped", $time);
+
+      // An ARM refused for the window is probed with nothing waiting, until the refusal ends
+      s = 15;
+      model.wnd[s] = 32'd4000;
+      run_for(10);
+      if (model.una[s] != model.nxt[s] || vif.unsent_valid[s]) fail("session 15 not at rest");
+      refused[s] = 1;
+      last_tick = ticks;
+      for (int k = 0; k < 3; k++) begin
+        wait_tmr(s, TMR_PROBE, 3000, at_tick);
+        $display("[%0t] session %0d probe %0d after a refused ARM, %0d ticks", $time, s, k + 1,
+                 at_tick - last_tick);
+        last_tick = at_tick;
+      end
+      refused[s] = 0;
+      run_for(400);
+      $display("[%0t] refusal withdrawn, probes stopped", $time);
+
+      // A new RTO_INIT applies at the next timer start, without an ACK in between
+      s = 17;
+      vif.cfg.rto_init = 16'd8;
+      run_for(20);
+      ing_job_session = '{s};
+      ing_job_len = '{50};
+      last_tick = ticks;
+      wait_tmr(s, TMR_RTO, 3000, at_tick);
+      $display("[%0t] session %0d RTO after %0d ticks with RTO_INIT changed to 8", $time, s,
+               at_tick - last_tick);
+      // Count from the queued order, which is sent up to two ticks later
+      if (at_tick - last_tick < 8 || at_tick - last_tick > 11) begin
+        fail("timer did not start from RTO_INIT");
+      end
+      vif.cfg.rto_init = 16'd3;
+      cycle();
+      ack_to(s, model.nxt[s]);
+      run_for(100);
+
+      // An ACK that covers the offered record withdraws it and ends the go-back
+      s = 13;
+      ing_job_session = '{s, s, s};
+      ing_job_len = '{100, 120, 140};
+      drain();
+      cycle();
+      rtx_hold = 1;
+      rtx_log.delete();
+      wait_tmr(s, TMR_RTO, 1000, at_tick);
+      while (!vif.rtx_req_valid) cycle();
+      run_for(5);
+      ack_to(s, model.nxt[s]);
+      run_for(10);
+      rtx_hold = 0;
+      run_for(60);
+      if (rtx_log.size() != 0) begin
+        fail($sformatf("go-back resent %0d records acknowledged while offered", rtx_log.size()));
+      end
+      if (vif.rtx_busy[s] || vif.rtx_req_valid) begin
+        fail("go-back still busy with everything acknowledged");
+      end
+      $display("[%0t] ACK during an offer withdrew the go-back, nothing resent", $time);
 
       // SYN_SENT: the expiry is reported but nothing is walked
       s = 12;

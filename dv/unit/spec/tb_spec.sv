@@ -283,7 +283,9 @@ module tb_spec;
           local_port: 16'($urandom),
           remote_port: 16'($urandom),
           mss: 16'd1460,
-          iss: $urandom
+          iss: $urandom,
+          wscale_en: 1'b0,
+          rcv_wscale: 4'd0
       };
       status[s] = '0;
       status[s].state = TCP_ESTABLISHED;
@@ -472,9 +474,15 @@ module tb_spec;
 
   // Events raised by the unit
   evt_t evt_log[$];
+  int   evt_cycle[$];
+  int   disarm_cycle = -1;
 
   always @(posedge clk) begin
-    if (rst_n && evt.valid) evt_log.push_back(evt);
+    if (rst_n && evt.valid) begin
+      evt_log.push_back(evt);
+      evt_cycle.push_back(cyc);
+    end
+    if (rst_n && strat_disarm) disarm_cycle = cyc;
   end
 
   // Decode and check a frame that ended normally

@@ -7,6 +7,7 @@ task automatic expect_event(int s, refuse_e reason);
     if (evt_log[i].code == EVT_ARM_REFUSED && int'(evt_log[i].session) == s &&
         evt_log[i].reason == 8'(reason)) begin
       evt_log.delete(i);
+      evt_cycle.delete(i);
       return;
     end
   end
@@ -18,6 +19,7 @@ task automatic expect_no_events();
   if (evt_log.size() != 0) begin
     fail($sformatf("%0d unexpected events, first reason %0d", evt_log.size(), evt_log[0].reason));
     evt_log.delete();
+    evt_cycle.delete();
   end
 endtask
 
@@ -616,6 +618,62 @@ task automatic test_disarm();
   expect_no_events();
 endtask
 
+// A kill while ARMs of another session are refused in every cycle
+task automatic test_disarm_flood();
+  int a = 12;
+  int b = 13;
+  int kill_cycle;
+  int refusals;
+  int last_refusal;
+  random_template(0, 70);
+  idle(6);
+  evt_log.delete();
+  evt_cycle.delete();
+  status[b].state = TCP_CLOSED;
+  arm(a, 0, 1'b1, REFUSE_NONE);
+  bind_all();
+  kill_cycle = -1;
+  for (int i = 0; i < 40; i++) begin
+    if (i == 20) begin
+      kill = '{valid: 1'b1, session: session_t'(a)};
+      status[a].state = TCP_CLOSED;
+      kill_cycle = cyc;
+    end
+    arm(b, 0, 1'b0, (i < 20) ? REFUSE_SPEC_BUSY : REFUSE_NOT_ESTAB);
+    kill = '0;
+  end
+  idle(8);
+
+  // Check the disarm report against the strat_disarm pulse, then every refusal in order
+  refusals = 0;
+  last_refusal = -1;
+  foreach (evt_log[i]) begin
+    if (int'(evt_log[i].session) == a) begin
+      if (evt_log[i].reason != 8'(REFUSE_NOT_ESTAB)) fail("disarm reported with the wrong reason");
+      if (evt_cycle[i] != disarm_cycle) begin
+        fail($sformatf("disarm reported at cycle %0d, strat_disarm at %0d", evt_cycle[i],
+                       disarm_cycle));
+      end
+      $display("[tb] kill at cycle %0d, disarm reported at cycle %0d with %0d refusals around it",
+               kill_cycle, evt_cycle[i], refusals);
+    end else begin
+      if (evt_log[i].reason != 8'((refusals < 20) ? REFUSE_SPEC_BUSY : REFUSE_NOT_ESTAB)) begin
+        fail($sformatf("refusal %0d has reason %0d", refusals, evt_log[i].reason));
+      end
+      if (last_refusal >= 0 && evt_cycle[i] > last_refusal + 2) fail("refusal events spread out");
+      last_refusal = evt_cycle[i];
+      refusals++;
+    end
+  end
+  if (refusals != 40) fail($sformatf("%0d refusal events for 40 refused ARMs", refusals));
+  if (evt_log.size() != 41) fail($sformatf("%0d events, expected 41", evt_log.size()));
+  evt_log.delete();
+  evt_cycle.delete();
+  reopen(a);
+  reopen(b);
+  expect_no_events();
+endtask
+
 // Reset in mid-frame, quiet outputs in reset, a request in the first cycle after
 task automatic test_reset();
   int s;
@@ -671,6 +729,7 @@ task automatic run_test(string name);
     "cancel": test_cancel();
     "resv":   test_resv();
     "disarm": test_disarm();
+    "disarm_flood": test_disarm_flood();
     "reset":  test_reset();
     default:  fail($sformatf("unknown test %s", name));
   endcase

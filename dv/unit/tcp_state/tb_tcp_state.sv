@@ -24,12 +24,14 @@ interface tcp_state_if;
   len_t                  unsent_len   [NS];
   logic         [NS-1:0] spec_busy;
   logic         [NS-1:0] ing_open;
+  kill_t                 wnd_refusal;
   sess_status_t          status       [NS];
   logic         [NS-1:0] data_req;
   logic         [NS-1:0] ctl_req;
   ctl_kind_e             ctl_kind     [NS];
   logic         [NS-1:0] rst_answer;
   seq_t                  rst_seq      [NS];
+  logic         [NS-1:0] wnd_refused;
   ack_note_t             ack_note;
   kill_t                 kill;
   evt_t                  evt;
@@ -54,6 +56,7 @@ module tb_tcp_state;
     commit_t   spec_commit;
     tx_note_t  note;
     tmr_evt_t  tmr;
+    kill_t     refusal;
   } cycle_in_t;
 
   // Expected output with the last cycle it may appear in
@@ -105,12 +108,14 @@ module tb_tcp_state;
       .unsent_len_i  (ifc.unsent_len),
       .spec_busy_i   (ifc.spec_busy),
       .ing_open_i    (ifc.ing_open),
+      .wnd_refusal_i (ifc.wnd_refusal),
       .status_o      (ifc.status),
       .data_req_o    (ifc.data_req),
       .ctl_req_o     (ifc.ctl_req),
       .ctl_kind_o    (ifc.ctl_kind),
       .rst_answer_o  (ifc.rst_answer),
       .rst_seq_o     (ifc.rst_seq),
+      .wnd_refused_o (ifc.wnd_refused),
       .ack_note_o    (ifc.ack_note),
       .kill_o        (ifc.kill),
       .evt_o         (ifc.evt)
@@ -150,11 +155,15 @@ module tb_tcp_state;
     seq_t              nxt_before;
     logic              fin_before;
     int                wait_restart_at;
+    logic              wnd_refused;
+    int                wnd_moved_at;
 
     function new();
       state          = TCP_CLOSED;
       close_pending  = 0;
       wait_restart_at = -10;
+      wnd_refused    = 0;
+      wnd_moved_at   = -10;
       una            = 0;
       nxt            = 0;
       tail           = 0;
@@ -328,6 +337,7 @@ module tb_tcp_state;
         end else if (e.flags.syn && acks_syn) begin
           m.una        = e.ack;
           m.rcv        = e.seq + 1;
+          if (m.wnd != {16'd0, e.wnd}) window_moved(s, due - 1);
           m.wnd        = {16'd0, e.wnd};
           m.wl1        = e.seq;
           m.wl2        = e.ack;
@@ -379,6 +389,7 @@ module tb_tcp_state;
           old_wnd = m.wnd;
           if (!seq_before(e.ack, m.una)) begin
             if (seq_before(m.wl1, e.seq) || (m.wl1 == e.seq && !seq_before(e.ack, m.wl2))) begin
+              if (new_wnd != m.wnd) window_moved(s, due - 1);
               m.wnd = new_wnd;
               m.wl1 = e.seq;
               m.wl2 = e.ack;
@@ -459,10 +470,22 @@ module tb_tcp_state;
           shut = room[31] || room == 0;
           short_segment = unsent_valid && (room[31] || seq_t'(unsent_len) > room);
           if ((st == TCP_ESTABLISHED || st == TCP_CLOSE_WAIT) && sess[s].una == sess[s].nxt &&
-              !sess[s].fin_sent && (shut || short_segment))
+              !sess[s].fin_sent && (shut || short_segment || sess[s].wnd_refused))
             owe(s, 3);
         end
       endcase
+    endfunction
+
+    // The event that changes snd_wnd is applied in cycle at
+    function void window_moved(int s, int at);
+      sess[s].wnd_refused  = 0;
+      sess[s].wnd_moved_at = at;
+    endfunction
+
+    // A refusal decided on a window that changed at its edge, or changes in its own or the next
+    // cycle, leaves the session as the change does
+    function void window_refused(int s, int now);
+      if (sess[s].wnd_moved_at < now - 1) sess[s].wnd_refused = 1;
     endfunction
 
     function void abort(int s, int due);
@@ -735,6 +758,9 @@ module tb_tcp_state;
         return;
       end
       if (vif.status[s].close_pending !== m.close_pending) fail({where, " close_pending"});
+      if (vif.wnd_refused[s] !== m.wnd_refused)
+        fail($sformatf("%s window refusal %0b, expected %0b", where, vif.wnd_refused[s],
+                       m.wnd_refused));
       if (vif.status[s].snd_una !== m.una)
         fail($sformatf("%s snd_una %h, expected %h", where, vif.status[s].snd_una, m.una));
       if (vif.status[s].snd_nxt !== m.nxt)
@@ -869,6 +895,7 @@ module tb_tcp_state;
                     cur_unsent_len[in.tmr.session]);
         env.settle(int'(in.tmr.session));
       end
+      if (in.refusal.valid) model.window_refused(int'(in.refusal.session), now);
       if (in.cmd.valid) begin
         int s = int'(in.cmd.session);
         case (in.cmd.op)
@@ -899,6 +926,7 @@ module tb_tcp_state;
       vif.spec_commit  = in.spec_commit;
       vif.tx_note      = in.note;
       vif.tmr_evt      = in.tmr;
+      vif.wnd_refusal  = in.refusal;
     endfunction
 
     // One clock cycle: check, apply, drive
@@ -929,6 +957,7 @@ module tb_tcp_state;
       in.spec_commit = '0;
       in.note        = '0;
       in.tmr         = '0;
+      in.refusal     = '0;
       return in;
     endfunction
 
@@ -1893,6 +1922,82 @@ module tb_tcp_state;
       expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE), "late probe expiry dropped");
     endtask
 
+    task refuse_window(int s);
+      cycle_in_t in = idle_in();
+      in.refusal = '{valid: 1, session: session_t'(s)};
+      step(in);
+    endtask
+
+    task test_probe_refused();
+      int          s = 6;
+      cycle_in_t   in;
+      rx_event_t   e;
+      logic [15:0] wnd;
+      $display("probe_refused: an ARM refused for the window is probed until snd_wnd changes");
+      establish(s, 32'h0a00_0000, 16'd100, 0, 0);
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(!vif.ctl_req[s], "no probe with an open window before a refusal");
+
+      refuse_window(s);
+      idle(1);
+      expect_true(vif.wnd_refused[s], "refusal recorded");
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "probe after the refusal");
+      serve(s);
+      idle(1);
+
+      // Check that an answer with the same window keeps the refusal
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd100, 0));
+      idle(1);
+      expect_true(vif.wnd_refused[s], "same window keeps the refusal");
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "probing goes on");
+      serve(s);
+      idle(1);
+
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd300, 0));
+      idle(1);
+      expect_true(!vif.wnd_refused[s], "window change clears the refusal");
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(!vif.ctl_req[s], "no probe once the window changed");
+
+      // Place the refusal from one cycle before to two cycles after the change is applied
+      for (int offset = -1; offset <= 2; offset++) begin
+        wnd = 16'(600 + 100 * offset);
+        e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, wnd, 0);
+        in = idle_in();
+        in.hdr_valid = 1;
+        in.hdr = header_of(e);
+        if (offset == -1) in.refusal = '{valid: 1, session: session_t'(s)};
+        step(in);
+        in = idle_in();
+        in.rx_valid = 1;
+        in.rx = e;
+        if (offset == 0) in.refusal = '{valid: 1, session: session_t'(s)};
+        step(in);
+        for (int k = 1; k <= 2; k++) begin
+          in = idle_in();
+          if (offset == k) in.refusal = '{valid: 1, session: session_t'(s)};
+          step(in);
+        end
+        idle(2);
+        expect_true(vif.wnd_refused[s] == (offset == 2),
+                    $sformatf("refusal %0d cycles after the window change", offset));
+      end
+
+      // Check that a new connection starts without the refusal
+      send_cmd(s, CMD_ABORT);
+      idle(env.settle_cycles);
+      serve(s);
+      idle(env.settle_cycles);
+      establish(s, 32'h0b00_0000, 16'd100, 0, 0);
+      expect_true(!vif.wnd_refused[s], "OPEN clears the refusal");
+    endtask
+
     task test_spec_hooks();
       int        s = 5;
       cycle_in_t in;
@@ -2066,6 +2171,7 @@ module tb_tcp_state;
       vif.spec_commit  = '0;
       vif.tx_note      = '0;
       vif.tmr_evt      = '0;
+      vif.wnd_refusal  = '0;
       vif.unsent_valid = '0;
       vif.unsent_len   = cur_unsent_len;
       vif.spec_busy    = '0;
@@ -2101,6 +2207,7 @@ module tb_tcp_state;
             "time_wait_fin": test_time_wait_fin();
             "probe_recheck": test_probe_recheck();
             "spec_hooks": test_spec_hooks();
+            "probe_refused": test_probe_refused();
             "note_before_event": test_note_before_event();
             "kills": test_kills();
             "syn_note_beside_synack": test_syn_note_beside_synack();

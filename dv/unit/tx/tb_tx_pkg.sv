@@ -654,6 +654,7 @@ package tb_tx_pkg;
           if (d.kind != (m.rst_answer ? CTL_RST_ANSWER : m.ctl_kind)) fail("control kind");
           case (d.kind)
             CTL_SYN:        want = m.snd_una_prev;
+            CTL_FIN:        want = vif.status[d.session].commit_tail;
             CTL_PROBE:      want = m.snd_una_prev - 1;
             CTL_RST_ANSWER: want = m.rst_seq;
             default:        want = m.snd_nxt;

@@ -1,5 +1,6 @@
 rtl/yl_pkg.sv
 rtl/yl_crc32_pkg.sv
+rtl/yl_spec_pkg.sv
 rtl/yl_spec_build.sv
 rtl/yl_tx_sched.sv
 rtl/yl_mac_tx.sv

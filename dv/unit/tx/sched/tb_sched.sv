@@ -214,6 +214,7 @@ module tb_sched;
   logic        ok_at       [int];
   tx_end_t     end_at      [int];
   logic        reserve_q;
+  logic        hold_q = 1'b0;
   int          words_open;
   int          word_count  [$];
   int          term_lane   [$];
@@ -233,7 +234,8 @@ module tb_sched;
         starts.push_back('{cycle, tx_start_spec, tx_start_spec ? CLS_SPEC : slot_desc.cls,
                            slot_desc.kind, tx_start_spec ? spec.session : slot_desc.session});
         if (!tx_start_spec && reserve_q) fail("ordinary start after a cycle with reserve high");
-        if (!tx_start_spec && spec.armed && slot_desc.session == spec.session) begin
+        if (!tx_start_spec && spec.armed && slot_desc.session == spec.session &&
+            !(slot_desc.cls == CLS_CTRL && slot_desc.kind == CTL_ACK && !hold_q)) begin
           fail("frame of the armed session started");
         end
       end
@@ -259,6 +261,7 @@ module tb_sched;
         end
       end
       reserve_q = spec.reserve;
+      hold_q = spec.ack_hold;
     end
     cycle++;
   end
@@ -351,6 +354,7 @@ module tb_sched;
   task automatic arm(int session, bit reserve);
     spec.armed   = 1'b1;
     spec.reserve = reserve;
+    spec.ack_hold = reserve;
     spec.session = session_t'(session);
     spec.seq     = SpecSeq;
     spec.len     = SpecLen;
@@ -361,11 +365,13 @@ module tb_sched;
     spec.armed   = 1'b0;
     spec.reserve = 1'b0;
     spec.go      = 1'b0;
+    spec.ack_hold = 1'b0;
   endtask
 
   // Wait for the speculative start, then drop go and armed as the staging buffer does
   task automatic commit_and_start(output int commit_cycle, output int start_cycle);
     spec.go = 1'b1;
+    spec.ack_hold = 1'b1;
     commit_cycle = cycle;
     start_cycle = -1;
     for (int i = 0; i < Timeout; i++) begin
@@ -394,6 +400,7 @@ module tb_sched;
     if (count_starts(1, reserve_at + 1) != 0) fail("frame started while the port was reserved");
     if (!prep_done) fail("prepared frame lost its slot under the reservation");
     spec.reserve = 1'b0;
+    spec.ack_hold = 1'b0;
     step();
     if (!tx_start || tx_start_spec) fail("prepared frame did not start once the reservation fell");
     $display("[armed] cycle %0d: prepared frame started in the cycle after the reservation fell",
@@ -402,8 +409,8 @@ module tb_sched;
     disarm();
     step(40);
 
-    $display("[armed] armed session is not decided while armed");
-    arm(2, 1'b0);
+    $display("[armed] armed session is not decided while the port is reserved");
+    arm(2, 1'b1);
     step(3);
     ctl_req[2] = 1'b1;
     since = cycle;
@@ -414,7 +421,14 @@ module tb_sched;
       end
     end
     if (count_starts(2, cycle - 80) != 0) fail("armed session started an ordinary frame");
+    spec.reserve = 1'b0;
+    spec.ack_hold = 1'b0;
+    since = cycle;
+    step(40);
+    if (count_starts(2, since) != 1) fail("pure ACK of the armed session not sent after the lapse");
+    $display("[armed] cycle %0d: pure ACK of the armed session sent after the lapse", cycle);
     disarm();
+    ctl_req[2] = 1'b1;
     since = cycle;
     step(40);
     if (count_starts(2, since) != 1) fail("pure ACK of the disarmed session not sent");
@@ -441,6 +455,32 @@ module tb_sched;
     step(60);
     if (count_starts(drop_session, since) != 1) fail("pure ACK not sent again after the disarm");
     $display("[armed] cycle %0d: dropped ACK decided again and sent after the disarm", cycle);
+
+    $display("[armed] prepared pure ACK of an unreserved armed frame is dropped by the commit");
+    drop_session = 1;
+    arm(drop_session, 1'b0);
+    data_req[0] = 1'b1;
+    step(12);
+    ctl_req[drop_session] = 1'b1;
+    for (int i = 0; i < Timeout && !(prep_done && slot_desc.session == drop_session); i++) step();
+    if (slot_desc.session != drop_session || start_ok_next) begin
+      fail("pure ACK of the armed session not prepared behind a busy port");
+    end
+    begin
+      int commit_at;
+      int start_at;
+      commit_and_start(commit_at, start_at);
+      step(120);
+      if (count_starts(drop_session, commit_at) != 2) fail("pure ACK not sent after the frame");
+      foreach (starts[i]) begin
+        if (starts[i].session == drop_session && starts[i].cycle >= commit_at &&
+            (starts[i].spec ? starts[i].cycle != start_at : starts[i].cycle <= start_at)) begin
+          fail("pure ACK started between the commit and the armed frame");
+        end
+      end
+      $display("[armed] commit at cycle %0d, armed frame at %0d, pure ACK after it", commit_at,
+               start_at);
+    end
   endtask
 
   // The committed frame goes ahead of a prepared frame, at once on a reserved idle port
