@@ -1,13 +1,11 @@
-# Scheduler at two sessions: no second grant before the send note, and every
-# data and control request granted within a bounded number of decisions
+# Scheduler grants at two sessions
 
 [options]
-mode bmc
-depth 45
-timeout 3600
+mode prove
+timeout 600
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D SYNTHESIS -I rtl yl_pkg.sv yl_tx_sched.sv tx_sched_formal.sv --top tx_sched_formal

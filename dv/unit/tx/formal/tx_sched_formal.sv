@@ -24,6 +24,7 @@ module tx_sched_formal
     input logic               spec_armed_i,
     input logic               spec_reserve_i,
     input logic               spec_go_i,
+    input logic               spec_ack_hold_i,
     input logic               spec_session_i,
     input logic               kill_valid_i,
     input logic               kill_session_i
@@ -57,6 +58,7 @@ module tx_sched_formal
           armed: spec_armed_i,
           reserve: spec_reserve_i,
           go: spec_go_i,
+          ack_hold: spec_ack_hold_i,
           session: session_t'(spec_session_i),
           seq: '0,
           len: '0,
@@ -122,10 +124,12 @@ module tx_sched_formal
     if (!started_q) assume (!rst_ni);
   end
 
-  // Builder and MAC models, the builder drops a frame of the armed session
+  // Builder and MAC models, the builder drops a frame of the armed session but a pure ACK
+  // decided while ack_hold was low
   logic     slot_busy_q;
   session_t slot_session_q;
   logic     slot_rst_q;
+  logic     slot_ack_q;
   logic     wire_busy_q;
   logic     past_valid_q;
   logic     hs;
@@ -134,7 +138,8 @@ module tx_sched_formal
 
   assign hs         = prep_valid && prep_ready;
   assign ord_start  = tx_start && !tx_start_spec;
-  assign drop       = slot_busy_q && spec.armed && spec.session == slot_session_q && !ord_start;
+  assign drop       = slot_busy_q && spec.armed && spec.session == slot_session_q && !ord_start
+                   && (spec.ack_hold || !slot_ack_q);
   assign prep_ready = !slot_busy_q;
   assign prep_done  = slot_busy_q && !prep_delay_i && !drop;
   assign tx_end     = '{valid: tx_end_i, aborted: 1'b0};
@@ -144,6 +149,7 @@ module tx_sched_formal
       slot_busy_q    <= 1'b0;
       slot_session_q <= '0;
       slot_rst_q     <= 1'b0;
+      slot_ack_q     <= 1'b0;
       wire_busy_q    <= 1'b0;
       past_valid_q   <= 1'b0;
     end else begin
@@ -152,6 +158,7 @@ module tx_sched_formal
         slot_busy_q    <= 1'b1;
         slot_session_q <= prep_desc.session;
         slot_rst_q     <= prep_desc.cls == CLS_CTRL && prep_desc.kind == CTL_RST;
+        slot_ack_q     <= prep_desc.cls == CLS_CTRL && prep_desc.kind == CTL_ACK;
       end else if (ord_start || drop) begin
         slot_busy_q <= 1'b0;
       end
@@ -179,6 +186,8 @@ module tx_sched_formal
   session_t       armed_session_q[3];
   logic           reserve_q;
   logic           go_ok_q;
+  logic           go_q;
+  logic     [2:0] ack_free_q;
   logic     [1:0] killed_q;
   logic     [1:0] killed_old_q;
   logic     [1:0] kill_now;
@@ -200,6 +209,8 @@ module tx_sched_formal
       armed_q       <= '0;
       reserve_q     <= 1'b0;
       go_ok_q       <= 1'b0;
+      go_q          <= 1'b0;
+      ack_free_q    <= '0;
       killed_q      <= '0;
       killed_old_q  <= '0;
       rst_started_q <= '0;
@@ -218,6 +229,8 @@ module tx_sched_formal
       armed_session_q[2] <= armed_session_q[1];
       reserve_q          <= spec.reserve;
       go_ok_q            <= spec.go && start_ok_next_i;
+      go_q               <= spec.go;
+      ack_free_q         <= {ack_free_q[1:0], !spec.ack_hold};
       killed_q           <= killed_q | kill_now;
       killed_old_q       <= killed_q;
       if (ord_start && slot_rst_q) rst_started_q[slot_session_q] <= 1'b1;
@@ -279,14 +292,19 @@ module tx_sched_formal
       assume (!(spec.armed && data_req_i[spec.session]));
       assume (!(spec.armed && rtx_req_valid_i && rtx_req_i.session == spec.session));
 
-      // The builder keeps the armed session until the frame starts, and a kill disarms it
+      // The builder keeps the armed session until the frame starts, and a kill disarms it.
+      // ack_hold is high while the port is reserved and from the cycle after the commit.
       assume (!(spec.go && !tx_start && !spec.armed));
+      assume (!(spec.reserve && !spec.ack_hold));
+      assume (!(go_q && spec.go && !spec.ack_hold));
       assume (!((armed_q[0] || go_ok_q) && (spec.armed || spec.go || tx_start_spec)
                 && spec.session != armed_session_q[0]));
       assume (!(spec.go && (killed_q[spec.session] || kill_now[spec.session])));
 
-      // Only a killed session owes an RST, and nothing once its RST is sent
+      // Only a killed session owes an RST, and nothing once its RST is sent. The answer kind
+      // is made inside the scheduler from rst_answer, which stays low here.
       for (int s = 0; s < NumSessions; s++) begin
+        assume (ctl_kind[s] != CTL_RST_ANSWER);
         assume (!(ctl_kind[s] == CTL_RST && !killed_q[s] && !kill_now[s]));
         assume (!(ctl_req_i[s] && (killed_q[s] || kill_now[s]) && ctl_kind[s] != CTL_RST));
         assume (!(ctl_req_i[s] && rst_noted_q[s]));
@@ -359,10 +377,13 @@ module tx_sched_formal
     // Never a second grant before the note, and a bounded wait for every request
     always_comb begin
       if (rst_ni && past_valid_q) begin
-        assert (!(served && granted_q[s]));
-        assert (!(granted_q[s] && !in_flight[s]));
+`ifdef WAIT_BOUNDS
         assert (data_wait_q[s] <= 5'(SessionBound));
         assert (ctl_wait_q[s] <= 5'(SessionBound));
+`else
+        assert (!(served && granted_q[s]));
+        assert (!(granted_q[s] && !in_flight[s]));
+`endif
       end
     end
   end
@@ -380,12 +401,14 @@ module tx_sched_formal
     end
   end
 
+`ifdef WAIT_BOUNDS
   always_comb begin
     if (rst_ni && past_valid_q) begin
       assert (data_class_wait_q <= 5'(ClassBound));
       assert (ctl_class_wait_q <= 5'(ClassBound));
     end
   end
+`endif
 
   // Armed class and kill
   logic     start_prev_q;
@@ -398,16 +421,19 @@ module tx_sched_formal
     else start_prev_q <= tx_start;
   end
 
+`ifndef WAIT_BOUNDS
   always_comb begin
     if (rst_ni && past_valid_q) begin
       assert (!(ord_start && reserve_q));
       assert (!(tx_start_spec && !go_ok_q));
       assert (!(go_ok_q && !start_prev_q && !tx_start_spec));
-      assert (!(hs && armed_q[2] && armed_session_q[2] == prep_desc.session));
+      assert (!(hs && armed_q[2] && armed_session_q[2] == prep_desc.session
+                && !(prep_desc.cls == CLS_CTRL && ack_free_q[2])));
       assert (!(hs && killed_old_q[prep_desc.session] &&
                 !(prep_desc.cls == CLS_CTRL && prep_desc.kind == CTL_RST)));
       assert (!(tx_start && rst_started_q[start_session]));
     end
   end
+`endif
 
 endmodule
