@@ -12,7 +12,14 @@ package tb_toe_env_pkg;
 
   // Cycles of session state an ARM check may have seen, and the reach of a received RST
   localparam int ARM_HISTORY = 9;
+
+  // Cycles past L + 5 in which a taken packet may still refuse an ARM, for a buffer that held beats back
+  localparam int INGRESS_HOLD_SLACK = 8;
   localparam int KILL_SLACK = 10;
+
+  // Cycles after an ACK in which a frame may still follow the window it replaced
+  localparam int EDGE_SLACK = 16;
+  localparam int PROBE_SLACK = 256;
 
   function automatic string refuse_name(int unsigned reason);
     refuse_e value;
@@ -162,6 +169,7 @@ package tb_toe_env_pkg;
         watch_payload();
         watch_events();
         peer_loop();
+        link_loop();
         spec_watch();
       join_none
     endtask
@@ -206,7 +214,7 @@ package tb_toe_env_pkg;
       write_reg(s.session_reg(SESS_REMOTE_IP), s.remote_ip);
       write_reg(s.session_reg(SESS_PORTS), {s.remote_port, s.local_port});
       write_reg(s.session_reg(SESS_VLAN), {15'd0, s.vlan_en, s.vlan_tci});
-      write_reg(s.session_reg(SESS_MSS), {16'd0, s.mss});
+      write_reg(s.session_reg(SESS_MSS), {11'd0, s.wscale_en, s.wscale, s.mss});
       write_reg(s.session_reg(SESS_ISS), s.iss);
     endtask
 
@@ -234,7 +242,9 @@ package tb_toe_env_pkg;
       s.next_unsent   = 0;
       s.syn_frames    = 0;
       s.expect_rst    = 0;
+      s.rst_seq_alt_valid = 0;
       s.fast_rtx_allowed = 0;
+      s.goback_next   = -1;
       s.peer_state    = PEER_LISTEN;
       s.peer_received.delete();
       s.peer_outbox.delete();
@@ -486,7 +496,7 @@ package tb_toe_env_pkg;
         foreach (sessions[i]) begin
           toe_session s;
           s = sessions[i];
-          if (s.peer_state == PEER_LISTEN || s.peer_state == PEER_CLOSED) continue;
+          if (s.peer_state == PEER_LISTEN || s.peer_state == PEER_CLOSED || s.link != null) continue;
           if (s.ack_due >= 0 && now_cycle() >= s.ack_due) peer_send_ack(s);
           if (s.peer_state == PEER_OPEN && s.peer_outbox.size() != 0 && rx.pending.num() < 4) begin
             if (!throttle_rx || rx_in_transit == 0 ||
@@ -496,6 +506,321 @@ package tb_toe_env_pkg;
           if (s.peer_state == PEER_OPEN && s.peer_outbox.size() == 0 && s.peer_fin_queued)
             peer_send_fin(s);
         end
+      end
+    endtask
+
+    // Lossy link and the exchange peer behind it
+
+    toe_lossy_channel to_peer = new();
+    toe_lossy_channel to_engine = new();
+    bytes_t           rx_good[NUM_SESSIONS];
+    toe_wire_frame    link_out[$];
+
+    // Hand a synchronized session over to the peer behind the link
+    function void link_start(toe_session s, toe_peer_link link);
+      link.shift       = s.peer_sends_wscale ? ((s.peer_shift_option > 14) ? 14 : s.peer_shift_option) : 0;
+      link.right_edge        = s.peer_rcv_nxt;
+      link.engine_edge = s.peer_snd_nxt + engine_window(s, globals.rcv_wnd);
+      link.rto_cycles  = link.rto_base;
+      s.peer_snd_una   = s.peer_snd_nxt;
+      s.link           = link;
+      link_window(s);
+    endfunction
+
+    function bit [31:0] engine_window(toe_session s, bit [15:0] field);
+      return s.peer_sends_wscale ? {16'd0, field} << engine_shift(s) : {16'd0, field};
+    endfunction
+
+    // Window scale the engine sends in the SYN of a session
+    function bit [3:0] engine_shift(toe_session s);
+      bit [3:0] shift;
+      shift = s.wscale_en ? s.wscale : globals.rcv_shift;
+      return (shift > 14) ? 4'd14 : shift;
+    endfunction
+
+    function bit link_idle();
+      return to_peer.queue.size() == 0 && to_engine.queue.size() == 0;
+    endfunction
+
+    // Advertised window, whose right edge never moves left and moves right only by a useful step
+    // (RFC 1122, section 4.2.3.3), which also keeps it steady across duplicate ACKs
+    function void link_window(toe_session s);
+      toe_peer_link link;
+      bit [31:0]    limit;
+      bit [31:0]    window;
+      link = s.link;
+      limit = s.peer_rcv_nxt + ((link.buffer_size > link.unread) ? link.buffer_size - link.unread : 0);
+      if (seq_before(link.right_edge, limit) && limit - link.right_edge >= window_step(s)) link.right_edge = limit;
+      window = link.right_edge - s.peer_rcv_nxt;
+      window = (window + (32'd1 << link.shift) - 1) >> link.shift;
+      if (window > 32'hFFFF) window = 32'hFFFF;
+      s.peer_window = 16'(window);
+      link.right_edge = s.peer_rcv_nxt + (window << link.shift);
+    endfunction
+
+    function int unsigned window_step(toe_session s);
+      return (s.link.buffer_size / 2 < s.eff_mss) ? s.link.buffer_size / 2 : s.eff_mss;
+    endfunction
+
+    function void link_send(toe_session s, bit [7:0] flags, bit [31:0] seq, bytes_t data);
+      yl_frame f;
+      link_window(s);
+      f = peer_frame(s, flags, seq, s.peer_rcv_nxt);
+      f.payload = data;
+      if (s.peer_window == 0) s.link.zero_windows++;
+      s.link.ack_due = -1;
+      s.link.segments_unacked = 0;
+      to_engine.push(f, s.index, now_cycle());
+    endfunction
+
+    function void link_ack(toe_session s);
+      bytes_t none;
+      s.link.acks_sent++;
+      link_send(s, TCP_ACK, s.peer_snd_nxt, none);
+    endfunction
+
+    // Room in the egress FIFO, counting the payload still on the link
+    function bit link_fits(int unsigned size);
+      int unsigned in_transit;
+      in_transit = rx_in_transit + to_engine.payload_held;
+      return in_transit == 0 || in_transit + size <= RX_IN_TRANSIT_LIMIT;
+    endfunction
+
+    function void link_take_ack(toe_session s, yl_frame f);
+      toe_peer_link link;
+      bit [31:0]    limit;
+      link = s.link;
+      limit = f.ack + engine_window(s, f.window);
+      if (seq_before(s.peer_snd_una, f.ack) && seq_not_after(f.ack, s.peer_snd_nxt)) begin
+        s.peer_snd_una = f.ack;
+
+        // Drop what is covered, trim a segment covered in part
+        while (link.unacked.size() != 0) begin
+          toe_segment head;
+          head = link.unacked[0];
+          if (seq_not_after(head.seq + head.data.size(), f.ack)) begin
+            void'(link.unacked.pop_front());
+            if (link.resend_next > 0) link.resend_next--;
+            continue;
+          end
+          if (seq_before(head.seq, f.ack)) begin
+            head.data = head.data[f.ack - head.seq:$];
+            head.seq  = f.ack;
+          end
+          break;
+        end
+        link.dup_acks    = 0;
+        link.resend_head = 0;
+        link.rto_cycles  = link.rto_base;
+        link.rto_due     = (link.unacked.size() != 0) ? now_cycle() + link.rto_cycles : -1;
+      end else if (f.ack == s.peer_snd_una && f.payload.size() == 0 && (f.flags & (TCP_SYN | TCP_FIN)) == 0 &&
+                   link.unacked.size() != 0 && limit == link.engine_edge) begin
+        link.dup_acks_seen++;
+        link.dup_acks++;
+        if (link.dup_acks == 3) begin
+          link.fast_resends++;
+          link.resend_head = 1;
+        end
+      end
+      if (seq_not_after(s.peer_snd_una, f.ack)) link.engine_edge = limit;
+    endfunction
+
+    // Segment from the engine as a TCP receiver takes it (RFC 9293, section 3.10.7.4)
+    function void link_receive(toe_session s, yl_frame f);
+      toe_peer_link link;
+      bit [31:0]    seq;
+      int unsigned  skip;
+      int unsigned  taken;
+      bit           filled;
+      link = s.link;
+      if (f.flags & TCP_ACK) link_take_ack(s, f);
+      if (f.flags & (TCP_SYN | TCP_FIN | TCP_RST)) return;
+
+      // Zero-length segment, answered when it is not acceptable, as a window probe is
+      if (f.payload.size() == 0) begin
+        bit acceptable;
+        if (link.right_edge == s.peer_rcv_nxt) acceptable = f.seq == s.peer_rcv_nxt;
+        else acceptable = seq_not_after(s.peer_rcv_nxt, f.seq) && seq_before(f.seq, link.right_edge);
+        if (!acceptable) begin
+          if (f.seq == s.peer_rcv_nxt - 1) link.probes_answered++;
+          link_ack(s);
+        end
+        return;
+      end
+
+      // Trim bytes already taken
+      seq  = f.seq;
+      skip = 0;
+      if (seq_before(seq, s.peer_rcv_nxt)) begin
+        if (seq_not_after(seq + f.payload.size(), s.peer_rcv_nxt)) begin
+          link.segments_old++;
+          link.dup_acks_sent++;
+          link_ack(s);
+          return;
+        end
+        skip = s.peer_rcv_nxt - seq;
+        seq  = s.peer_rcv_nxt;
+        link.segments_trimmed++;
+      end
+
+      // Keep bytes ahead of a hole that fall inside the window
+      if (seq != s.peer_rcv_nxt) begin
+        link.segments_early++;
+        for (int i = skip; i < f.payload.size(); i++)
+          if (seq_before(f.seq + i, link.right_edge)) link.early[f.seq+i] = f.payload[i];
+        link.dup_acks_sent++;
+        link_ack(s);
+        return;
+      end
+
+      // Take in-order bytes up to the right edge
+      taken = 0;
+      for (int i = skip; i < f.payload.size() && seq_before(s.peer_rcv_nxt, link.right_edge); i++) begin
+        if (link.early.exists(s.peer_rcv_nxt)) link.early.delete(s.peer_rcv_nxt);
+        s.peer_received.push_back(f.payload[i]);
+        s.peer_rcv_nxt++;
+        taken++;
+      end
+      if (taken == 0) begin
+        link.segments_refused++;
+        link_ack(s);
+        return;
+      end
+      link.segments_taken++;
+      link.unread += taken;
+
+      // Bytes kept beyond a hole follow at once
+      filled = 0;
+      while (link.early.exists(s.peer_rcv_nxt) && seq_before(s.peer_rcv_nxt, link.right_edge)) begin
+        s.peer_received.push_back(link.early[s.peer_rcv_nxt]);
+        link.early.delete(s.peer_rcv_nxt);
+        s.peer_rcv_nxt++;
+        link.unread++;
+        filled = 1;
+      end
+
+      // ACK a hole or a cut segment at once, otherwise every ack_every segments or after the delay
+      if (filled || link.early.size() != 0 || skip + taken < f.payload.size()) begin
+        link_ack(s);
+      end else begin
+        link.segments_unacked++;
+        if (link.segments_unacked >= link.ack_every) link_ack(s);
+        else if (link.ack_due < 0) link.ack_due = now_cycle() + $urandom_range(link.ack_delay, 1);
+      end
+
+      // Let the application stall now and then
+      if (link.stall_percent != 0 && now_cycle() >= link.stall_until &&
+          $urandom_range(99) < link.stall_percent) begin
+        link.stalls++;
+        link.stall_until = now_cycle() + $urandom_range(link.stall_max, link.stall_max / 4);
+      end
+    endfunction
+
+    function void link_resend(toe_session s, toe_segment segment);
+      s.link.resent_segments++;
+      link_send(s, TCP_ACK | TCP_PSH, segment.seq, segment.data);
+    endfunction
+
+    // One cycle of the peer: application, timers, then at most one data segment
+    function void link_step(toe_session s);
+      toe_peer_link link;
+      longint       now;
+      link = s.link;
+      now  = now_cycle();
+
+      // Read the buffer, and send a window update once the window can double
+      if (!link.stall_hold && now >= link.stall_until && link.unread != 0) begin
+        bit [31:0] window;
+        bit [31:0] could_open;
+        link.unread -= (link.unread < link.read_rate) ? link.unread : link.read_rate;
+        window = link.right_edge - s.peer_rcv_nxt;
+        could_open = link.buffer_size - link.unread;
+        if (could_open >= 2 * window && could_open - window >= window_step(s)) begin
+          link.window_updates++;
+          link_ack(s);
+        end
+      end
+
+      if (link.ack_due >= 0 && now >= link.ack_due) link_ack(s);
+
+      // Go back to the oldest segment on a timeout
+      if (link.rto_due >= 0 && now >= link.rto_due && link.unacked.size() != 0) begin
+        link.timeouts++;
+        link.resend_next = 0;
+        link.resend_head = 0;
+        link.dup_acks    = 0;
+        link.rto_cycles  = (2 * link.rto_cycles > link.rto_max) ? link.rto_max : 2 * link.rto_cycles;
+        link.rto_due     = now + link.rto_cycles;
+      end
+
+      if (rx.pending.num() >= 4) return;
+      if (link.resend_head) begin
+        if (link.unacked.size() == 0) begin
+          link.resend_head = 0;
+        end else if (link_fits(link.unacked[0].data.size())) begin
+          link.resend_head = 0;
+          link_resend(s, link.unacked[0]);
+        end
+        return;
+      end
+      if (link.resend_next >= 0) begin
+        if (link.resend_next >= link.unacked.size()) begin
+          link.resend_next = -1;
+        end else begin
+          if (link_fits(link.unacked[link.resend_next].data.size())) begin
+            link_resend(s, link.unacked[link.resend_next]);
+            link.resend_next++;
+          end
+          return;
+        end
+      end
+
+      // New data inside the engine's window
+      if (s.peer_outbox.size() != 0 && link_fits(s.peer_outbox[0].size()) &&
+          seq_not_after(s.peer_snd_nxt + s.peer_outbox[0].size(), link.engine_edge)) begin
+        toe_segment segment;
+        segment      = new();
+        segment.seq  = s.peer_snd_nxt;
+        segment.data = s.peer_outbox.pop_front();
+        link.unacked.push_back(segment);
+        foreach (segment.data[i]) link.sent_stream.push_back(segment.data[i]);
+        s.peer_snd_nxt += segment.data.size();
+        if (link.rto_due < 0) link.rto_due = now + link.rto_cycles;
+        link_send(s, TCP_ACK | TCP_PSH, segment.seq, segment.data);
+      end
+    endfunction
+
+    // Good frames of a linked session enter the link
+    function void link_capture(yl_tx_item item);
+      yl_frame    f;
+      toe_session s;
+      if (item.aborted || !item.fcs_ok) return;
+      f = new();
+      if (!f.unpack(item.frame) || !f.ip_csum_ok || !f.tcp_csum_ok) return;
+      s = find_session(f);
+      if (s == null || s.link == null) return;
+      to_peer.push(f, s.index, now_cycle());
+    endfunction
+
+    task automatic link_loop();
+      forever begin
+        @(posedge misc.clk);
+        if (!misc.rst_n) continue;
+
+        // Deliver what the link lets through
+        link_out.delete();
+        to_peer.deliver(now_cycle(), link_out);
+        foreach (link_out[i])
+          if (sessions[link_out[i].session].link != null)
+            link_receive(sessions[link_out[i].session], link_out[i].frame);
+        link_out.delete();
+        to_engine.deliver(now_cycle(), link_out);
+        foreach (link_out[i]) begin
+          if (link_out[i].fault == RX_BAD_FCS) rx_drop_expect[RXDROP_FCS]++;
+          void'(send_frame(link_out[i].frame, link_out[i].session, link_out[i].fault));
+        end
+
+        foreach (sessions[i]) if (sessions[i].link != null) link_step(sessions[i]);
       end
     endtask
 
@@ -574,6 +899,8 @@ package tb_toe_env_pkg;
           s.rcv_nxt     = f.seq + 1;
           s.snd_una     = s.iss + 1;
           s.right_edge  = s.iss + 1 + f.window;
+          s.snd_wl1     = f.seq;
+          s.snd_wl2     = f.ack;
           s.eff_mss     = (s.peer_mss < s.mss) ? s.peer_mss : s.mss;
           s.peer_shift  = s.peer_sends_wscale ? ((s.peer_shift_option > 14) ? 14 : s.peer_shift_option) : 0;
           s.established_cycle = cycle;
@@ -592,7 +919,7 @@ package tb_toe_env_pkg;
           s.expect_event(EVT_RESET, 0, cycle);
           spec_kill(s, cycle + 1, cycle + KILL_SLACK);
         end else if (s.state != TCP_TIME_WAIT && seq_before(s.rcv_nxt, f.seq) &&
-                   seq_before(f.seq, s.rcv_nxt + receive_window())) begin
+                   seq_before(f.seq, s.rcv_nxt + receive_window(s))) begin
           owe_ack(s, cycle);
         end
         expect_payload(s, f, 0, 0, 0, "payload on an RST");
@@ -612,7 +939,7 @@ package tb_toe_env_pkg;
       end
 
       // Sequence
-      rcv_window = receive_window();
+      rcv_window = receive_window(s);
       if (f.payload.size() != 0 || f.flags[0]) begin
         if (f.seq != s.rcv_nxt) begin
           owe_ack(s, cycle);
@@ -642,8 +969,22 @@ package tb_toe_env_pkg;
         end else if (f.ack != s.snd_una) begin
           s.dup_acks_sent = 0;
         end
-        if (seq_before(s.snd_una, f.ack)) s.snd_una = f.ack;
-        s.right_edge = f.ack + window;
+        // The right edge is snd_una + snd_wnd, so it follows snd_una when the window is not updated
+        if (seq_before(s.snd_una, f.ack)) begin
+          s.right_edge += f.ack - s.snd_una;
+          s.snd_una     = f.ack;
+        end
+
+        // Window update by the snd_wl1 and snd_wl2 rule
+        if (seq_before(s.snd_wl1, f.seq) || s.snd_wl1 == f.seq && seq_not_after(s.snd_wl2, f.ack)) begin
+          if (f.ack + window != s.right_edge) begin
+            s.edge_before = s.right_edge;
+            s.edge_moved  = cycle;
+          end
+          s.right_edge = f.ack + window;
+          s.snd_wl1    = f.seq;
+          s.snd_wl2    = f.ack;
+        end
         if (s.fin_sent && f.ack == s.commit_tail + 1) begin
           case (s.state)
             TCP_FIN_WAIT_1: s.state = TCP_FIN_WAIT_2;
@@ -685,8 +1026,8 @@ package tb_toe_env_pkg;
       end
     endfunction
 
-    function int unsigned receive_window();
-      return {16'd0, globals.rcv_wnd} << globals.rcv_shift;
+    function int unsigned receive_window(toe_session s);
+      return engine_window(s, globals.rcv_wnd);
     endfunction
 
     function void enter_time_wait(toe_session s, longint cycle);
@@ -716,6 +1057,7 @@ package tb_toe_env_pkg;
         tx_pcap.write(item.lane_bytes, item.start_cycle);
         tx_frames_seen++;
         check_tx(item);
+        link_capture(item);
       end
     endtask
 
@@ -792,7 +1134,10 @@ package tb_toe_env_pkg;
       end else if (f.flags == (TCP_RST | TCP_ACK)) begin
         check_ack_field(s, f, tag);
         if (!s.expect_rst) error({tag, ": RST without ABORT or retry limit"});
-        if (f.seq != s.snd_nxt) error($sformatf("%s: RST sequence, expected %08x", tag, s.snd_nxt));
+        if (s.rst_seq_alt_valid && f.seq == s.rst_seq_alt) hit("tx RST after a killed frame's commit point");
+        else if (f.seq != s.snd_nxt) error($sformatf("%s: RST sequence, expected %08x", tag, s.snd_nxt));
+        else if (s.rst_seq_alt_valid) hit("tx RST before a killed frame's commit point");
+        s.rst_seq_alt_valid = 0;
         s.expect_rst = 0;
         s.peer_state = PEER_CLOSED;
       end else if (f.flags == (TCP_FIN | TCP_ACK) && f.payload.size() == 0) begin
@@ -811,7 +1156,7 @@ package tb_toe_env_pkg;
     function void check_syn(toe_session s, yl_frame f, yl_tx_item item, string tag);
       bytes_t want;
       bit [3:0] shift;
-      shift = (globals.rcv_shift > 14) ? 4'd14 : globals.rcv_shift;
+      shift = engine_shift(s);
       want = {8'd2, 8'd4, s.mss[15:8], s.mss[7:0], 8'd1, 8'd3, 8'd3, 8'(shift)};
       if (s.state != TCP_SYN_SENT) error({tag, $sformatf(": SYN in %s", s.state.name())});
       if (f.seq != s.iss) error($sformatf("%s: SYN sequence, expected ISS %08x", tag, s.iss));
@@ -857,6 +1202,7 @@ package tb_toe_env_pkg;
       end
 
       // Peer takes the FIN and closes its side
+      if (s.link != null) return;
       if (f.seq == s.peer_rcv_nxt) begin
         s.peer_rcv_nxt += 1;
         if (s.peer_state == PEER_OPEN && s.peer_outbox.size() == 0 && $urandom_range(1)) begin
@@ -895,7 +1241,8 @@ package tb_toe_env_pkg;
 
       if (index == s.next_unsent) begin
         if (f.seq != s.snd_nxt) error($sformatf("%s: new data, expected snd_nxt %08x", tag, s.snd_nxt));
-        if (seq_before(s.right_edge, f.seq + f.payload.size()))
+        if (seq_before(s.right_edge, f.seq + f.payload.size()) &&
+            !(item.start_cycle <= s.edge_moved + EDGE_SLACK && seq_not_after(f.seq + f.payload.size(), s.edge_before)))
           error($sformatf("%s: ends beyond the peer window edge %08x", tag, s.right_edge));
         s.next_unsent++;
         if (32'(f.seq + f.payload.size()) < f.seq) hit("tx segment across 2^32");
@@ -904,19 +1251,36 @@ package tb_toe_env_pkg;
         s.data_frames++;
       end else if (index < s.next_unsent) begin
         longint oldest;
-        oldest = s.segments[first_live(s) < s.segments.size() ? first_live(s) : index].first_sent;
+        int     live;
+        bit     continuing;
+
+        // A go-back may carry on across an ACK, so only its first resend is timed
+        live       = first_live(s);
+        oldest     = s.segments[(live < index) ? live : index].first_sent;
+        continuing = goback_running(s, item.start_cycle, index);
         s.rtx_frames++;
         hit("tx data resent");
-        if (!s.fast_rtx_allowed &&
+        if (index < live) hit("tx data resent after its ACK");
+        if (!s.fast_rtx_allowed && !continuing &&
             item.start_cycle - oldest < (globals.rto_init - 1) * TICK_CYCLES)
           error($sformatf("%s: resent %0d cycles after the first send, before any RTO or third duplicate ACK",
                           tag, item.start_cycle - segment.first_sent));
-        if (s.fast_rtx_allowed) s.fast_rtx_allowed = 0;
-        else s.rtx_allowance++;
+
+        // The model sees a frame at its end, so a go-back frame may end after a third duplicate ACK
+        if (s.fast_rtx_allowed && !continuing) begin
+          s.fast_rtx_allowed = 0;
+          s.fast_rtx_frames++;
+          s.goback_next = -1;
+        end else begin
+          s.rtx_allowance++;
+          s.goback_next  = (index + 1 < s.next_unsent) ? index + 1 : -1;
+          s.goback_cycle = item.start_cycle;
+        end
       end else begin
         error($sformatf("%s: segment %0d sent before segment %0d", tag, index, s.next_unsent));
       end
       segment.sends++;
+      if (s.link != null) return;
 
       // Peer takes in-order data
       if (f.seq == s.peer_rcv_nxt) begin
@@ -926,6 +1290,12 @@ package tb_toe_env_pkg;
       end else if (!s.peer_silent) begin
         peer_send_ack(s);
       end
+    endfunction
+
+    // A go-back resends in order and may let new data in between, so a later segment soon after continues it
+    function bit goback_running(toe_session s, longint cycle, int index);
+      return s.goback_next >= 0 && index >= s.goback_next &&
+             cycle - s.goback_cycle < (globals.rto_init - 1) * TICK_CYCLES;
     endfunction
 
     function void check_pure_ack(toe_session s, yl_frame f, yl_tx_item item, string tag);
@@ -940,9 +1310,10 @@ package tb_toe_env_pkg;
         if (s.next_unsent >= s.segments.size()) begin
           if (!s.window_refused) error({tag, ": window probe with no data waiting"});
         end
-        else if (!seq_before(s.right_edge, s.snd_nxt + s.segments[s.next_unsent].data.size()))
+        else if (!seq_before(s.right_edge, s.snd_nxt + s.segments[s.next_unsent].data.size()) &&
+                 !(s.link != null && item.start_cycle <= s.edge_moved + PROBE_SLACK))
           error({tag, ": window probe while the segment fits the window"});
-        if (s.answer_probes) peer_send_ack(s);
+        if (s.answer_probes && s.link == null) peer_send_ack(s);
         return;
       end
 
@@ -960,6 +1331,7 @@ package tb_toe_env_pkg;
         else void'(s.owed.pop_front());
       end
       while (s.owed.size() != 0 && s.owed[0] + 8 < item.start_cycle) void'(s.owed.pop_front());
+      if (s.link != null) return;
       if (s.peer_state == PEER_SYN_RCVD && f.ack == s.peer_snd_nxt) s.peer_state = PEER_OPEN;
       if (seq_before(s.peer_snd_una, f.ack)) s.peer_snd_una = f.ack;
     endfunction
@@ -1028,6 +1400,7 @@ package tb_toe_env_pkg;
         for (int lane = 0; lane < 8; lane++) if (group[i].keep[lane]) data.push_back(group[i].data[8*lane+:8]);
       payload_groups++;
       payload_bytes += data.size();
+      if (good) foreach (data[i]) rx_good[session].push_back(data[i]);
 
       // Skip optional entries that pushed nothing
       while (expected_payload.size() != 0 && expected_payload[0].optional &&
@@ -1334,6 +1707,14 @@ package tb_toe_env_pkg;
       // A packet whose first beat is in the check cycle loses to the ARM
       view.ingress_open     = s.ingress_open && s.ingress_first != cycle;
       view.ingress_ending   = view.ingress_open && s.ingress_last == cycle;
+
+      // A taken packet stays open to the check until check cycle L + 5, later only if the buffer held beats back
+      if (!view.ingress_open && s.ingress_last >= 0 && s.segments.size() != 0 &&
+          s.segments[$].committed == s.ingress_last) begin
+        if (cycle > s.ingress_last && cycle <= s.ingress_last + 5) view.ingress_open = 1;
+        else if (cycle > s.ingress_last + 5 && cycle <= s.ingress_last + 5 + INGRESS_HOLD_SLACK)
+          view.ingress_late = 1;
+      end
       view.eff_mss          = s.eff_mss;
       view.commit_tail      = s.commit_tail;
       view.rcv_nxt          = s.rcv_nxt;
@@ -1343,7 +1724,7 @@ package tb_toe_env_pkg;
       // The model moves snd_nxt when the frame has ended, the engine at its last payload word
       view.unsent_unsure = view.unsent && (lane_in_frame || cycle <= last_frame_end + 2);
       live = first_live(s);
-      view.rtx_possible = s.fast_rtx_allowed || live < s.segments.size() &&
+      view.rtx_possible = s.fast_rtx_allowed || goback_running(s, cycle, s.goback_next) || live < s.segments.size() &&
                           s.segments[live].first_sent >= 0 &&
                           cycle - s.segments[live].first_sent >= (globals.rto_init - 1) * TICK_CYCLES;
       view.window       = int'(s.right_edge - s.snd_nxt);
@@ -1398,7 +1779,10 @@ package tb_toe_env_pkg;
           if (!view.rtx_possible) continue;
           retransmit = 1;
         end
-        if (combo[4]) continue;
+        if (combo[4]) begin
+          if (!view.ingress_late) continue;
+          ingress = 1;
+        end
         allowed[arm_reason(view, shape, busy, ingress, unsent, retransmit, room)] = 1;
       end
       return allowed;
@@ -1481,6 +1865,7 @@ package tb_toe_env_pkg;
           view.spec_busy_unsure = now_view.spec_busy_unsure;
           view.ingress_open     = now_view.ingress_open;
           view.ingress_ending   = now_view.ingress_ending;
+          view.ingress_late     = now_view.ingress_late;
           allowed |= arm_allowed(view, shape);
         end
       end
@@ -1764,6 +2149,12 @@ package tb_toe_env_pkg;
           error($sformatf("cycle %0d: speculative frame reached its commit point after a kill in cycles %0d to %0d",
                           cycle, spec.kill_from, spec.kill_to));
         hit("spec frame completed after a kill");
+
+        // A kill later than this cycle finds snd_nxt advanced, one in this cycle does not
+        if (s.expect_rst && spec.kill_to > cycle) begin
+          s.rst_seq_alt_valid = 1;
+          s.rst_seq_alt       = s.snd_nxt + spec.shape.length;
+        end
         return;
       end
       segment            = new();
@@ -1956,8 +2347,17 @@ package tb_toe_env_pkg;
           found = -1;
           foreach (disarm_expects[i])
             if (found < 0 && disarm_expects[i].from <= cycle && cycle <= disarm_expects[i].to) found = i;
-          if (found < 0) error($sformatf("cycle %0d: strat_disarm_o with no disarm due", cycle));
-          else disarm_expects.delete(found);
+          if (found < 0 && spec.phase == SPEC_COMMITTED && spec.killed && cycle >= spec.kill_from &&
+              cycle <= spec.kill_to + 1) begin
+            // Take a withdrawal by a kill at its strat_disarm_o pulse, which can come before the kill window closes
+            hit("spec withdrawn by a kill");
+            sessions[spec.session].expect_event(EVT_ARM_REFUSED, REFUSE_NOT_ESTAB, cycle);
+            spec = new();
+          end else if (found < 0) begin
+            error($sformatf("cycle %0d: strat_disarm_o with no disarm due", cycle));
+          end else begin
+            disarm_expects.delete(found);
+          end
         end
         for (int i = 0; i < disarm_expects.size(); ) begin
           if (disarm_expects[i].to < cycle) begin
@@ -2081,12 +2481,15 @@ package tb_toe_env_pkg;
       check_headers(s, f, tag);
       hit("tx speculative frame");
       if (zero) hit("tx speculative fixup of zero");
+      if (zero && item.frame[fixup_at] == 8'h00) hit("tx speculative fixup sent as 0x0000");
+      if (zero && item.frame[fixup_at] == 8'hFF) hit("tx speculative fixup sent as 0xFFFF");
       if (f.tcp_csum == 0) hit("tx speculative TCP checksum 0x0000");
       if (frame.shape.length % 2) hit("tx speculative frame of odd length");
       if (frame.segment != null) frame.segment.data = f.payload;
       if (frame.killed || s.state == TCP_CLOSED) return;
       if (!s.ack_valid || seq_before(s.last_ack, f.ack)) s.last_ack = f.ack;
       s.ack_valid = 1;
+      if (s.link != null) return;
       if (f.seq == s.peer_rcv_nxt) begin
         foreach (f.payload[i]) s.peer_received.push_back(f.payload[i]);
         s.peer_rcv_nxt += f.payload.size();

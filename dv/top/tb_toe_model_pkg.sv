@@ -23,6 +23,8 @@ package tb_toe_model_pkg;
     ACK_HELD
   } ack_policy_e;
 
+  typedef class toe_peer_link;
+
   class toe_segment;
     bit [31:0] seq;
     bytes_t    data;
@@ -71,6 +73,8 @@ package tb_toe_model_pkg;
     bit [15:0] remote_port;
     bit [15:0] mss;
     bit [31:0] iss;
+    bit        wscale_en;
+    bit [3:0]  wscale;
 
     // Expected engine state
     tcp_state_e state = TCP_CLOSED;
@@ -81,6 +85,10 @@ package tb_toe_model_pkg;
     bit [31:0]  commit_tail;
     bit [31:0]  rcv_nxt;
     bit [31:0]  right_edge;
+    bit [31:0]  snd_wl1;
+    bit [31:0]  snd_wl2;
+    bit [31:0]  edge_before;
+    longint     edge_moved = -1;
     bit [31:0]  last_ack;
     bit         ack_valid;
     longint     owed[$];
@@ -101,6 +109,9 @@ package tb_toe_model_pkg;
     int unsigned syn_frames;
     int unsigned data_frames;
     int unsigned rtx_frames;
+    int unsigned fast_rtx_frames;
+    int          goback_next = -1;
+    longint      goback_cycle = -1;
     int unsigned pure_acks;
     int unsigned probes;
     int unsigned orders_taken;
@@ -128,6 +139,7 @@ package tb_toe_model_pkg;
     bit         peer_fin_with_ack;
     bit         answer_probes = 1;
     bit         peer_silent;
+    toe_peer_link link;
 
     // Expected events and payload
     toe_expected_event events[$];
@@ -139,6 +151,10 @@ package tb_toe_model_pkg;
     bit         window_refused;
     int unsigned spec_frames;
     int unsigned spec_aborted;
+
+    // RST sequence after a frame that passed its commit point, if the kill came later
+    bit         rst_seq_alt_valid;
+    bit [31:0]  rst_seq_alt;
 
     function new(int unsigned index);
       this.index = index;
@@ -269,6 +285,7 @@ package tb_toe_model_pkg;
     bit          close_pending;
     bit          ingress_open;
     bit          ingress_ending;
+    bit          ingress_late;
     bit          unsent;
     bit          unsent_unsure;
     bit          rtx_possible;
@@ -286,5 +303,166 @@ package tb_toe_model_pkg;
     longint      from;
     longint      to;
     string       cause;
+  endclass
+
+  // Frame travelling on one direction of the lossy link
+  class toe_wire_frame;
+    yl_frame     frame;
+    int unsigned session;
+    longint      due;
+    bit          held;
+    int unsigned overtaken;
+    rx_fault_e   fault = RX_GOOD;
+  endclass
+
+  // One direction of the link between the engine and the exchange peer
+  class toe_lossy_channel;
+    int unsigned loss_percent;
+    int unsigned duplicate_percent;
+    int unsigned reorder_percent;
+    int unsigned delay_percent;
+    int unsigned corrupt_percent;
+    int unsigned delay_max = 120;
+    int unsigned hold_max = 800;
+    toe_wire_frame queue[$];
+    longint      last_due[NUM_SESSIONS];
+    int unsigned payload_held;
+
+    // Statistics
+    int unsigned frames;
+    int unsigned lost;
+    int unsigned duplicated;
+    int unsigned reordered;
+    int unsigned delayed;
+    int unsigned corrupted;
+
+    function void quiet();
+      loss_percent      = 0;
+      duplicate_percent = 0;
+      reorder_percent   = 0;
+      delay_percent     = 0;
+      corrupt_percent   = 0;
+    endfunction
+
+    function void enqueue(toe_wire_frame item);
+      queue.push_back(item);
+      payload_held += item.frame.payload.size();
+    endfunction
+
+    function void push(yl_frame frame, int unsigned session, longint now);
+      toe_wire_frame item;
+      frames++;
+      if ($urandom_range(99) < loss_percent) begin
+        lost++;
+        return;
+      end
+      item         = new();
+      item.frame   = frame;
+      item.session = session;
+      item.due     = now;
+      if ($urandom_range(99) < delay_percent) begin
+        delayed++;
+        item.due += $urandom_range(delay_max, 1);
+      end
+
+      // Jitter keeps the order, only a held frame is overtaken
+      if (item.due < last_due[session]) item.due = last_due[session];
+      if ($urandom_range(99) < corrupt_percent) begin
+        corrupted++;
+        item.fault = RX_BAD_FCS;
+      end
+      if ($urandom_range(99) < reorder_percent) begin
+        reordered++;
+        item.held      = 1;
+        item.overtaken = $urandom_range(3, 1);
+        item.due       = now + hold_max;
+      end else begin
+        last_due[session] = item.due;
+      end
+      enqueue(item);
+
+      // Second copy right behind the first
+      if ($urandom_range(99) < duplicate_percent) begin
+        toe_wire_frame copy;
+        duplicated++;
+        copy         = new();
+        copy.frame   = frame;
+        copy.session = session;
+        copy.due     = item.due + $urandom_range(30, 1);
+        if (!item.held) last_due[session] = copy.due;
+        enqueue(copy);
+      end
+    endfunction
+
+    // Take every frame due in this cycle, in link order
+    function void deliver(longint now, ref toe_wire_frame out[$]);
+      for (int i = 0; i < queue.size(); ) begin
+        toe_wire_frame item;
+        item = queue[i];
+        if (now < item.due) begin
+          i++;
+          continue;
+        end
+        queue.delete(i);
+        payload_held -= item.frame.payload.size();
+        out.push_back(item);
+        if (item.held) continue;
+
+        // Frames held before this one count it as passed
+        for (int k = 0; k < i; k++) begin
+          if (!queue[k].held || queue[k].session != item.session || queue[k].overtaken == 0) continue;
+          queue[k].overtaken--;
+          if (queue[k].overtaken == 0) queue[k].due = now + 1;
+        end
+      end
+    endfunction
+  endclass
+
+  // Exchange peer state behind the lossy link
+  class toe_peer_link;
+    // Receiver and its application
+    int unsigned buffer_size;
+    int unsigned unread;
+    bit [7:0]    early[bit [31:0]];
+    bit [31:0]   right_edge;
+    int unsigned shift;
+    int unsigned read_rate;
+    int unsigned stall_percent;
+    int unsigned stall_max;
+    longint      stall_until = -1;
+    bit          stall_hold;
+    int unsigned ack_every;
+    int unsigned ack_delay;
+    int unsigned segments_unacked;
+    longint      ack_due = -1;
+
+    // Sender
+    bytes_t      sent_stream;
+    toe_segment  unacked[$];
+    int          resend_next = -1;
+    bit          resend_head;
+    int unsigned rto_base;
+    int unsigned rto_max;
+    int unsigned rto_cycles;
+    longint      rto_due = -1;
+    int unsigned dup_acks;
+    bit [31:0]   engine_edge;
+
+    // Statistics
+    int unsigned segments_taken;
+    int unsigned segments_trimmed;
+    int unsigned segments_early;
+    int unsigned segments_old;
+    int unsigned segments_refused;
+    int unsigned probes_answered;
+    int unsigned acks_sent;
+    int unsigned dup_acks_sent;
+    int unsigned zero_windows;
+    int unsigned window_updates;
+    int unsigned dup_acks_seen;
+    int unsigned timeouts;
+    int unsigned fast_resends;
+    int unsigned resent_segments;
+    int unsigned stalls;
   endclass
 endpackage

@@ -16,6 +16,7 @@ task automatic run_review_test(string name, output bit found);
     "open_refused_rst_pending":      open_refused_rst_pending();
     "order_throughput_same_session": order_throughput(0);
     "order_throughput_alternating":  order_throughput(1);
+    "probe_after_window_refusal":    probe_after_window_refusal();
     default: found = 0;
   endcase
 endtask
@@ -1656,6 +1657,62 @@ task automatic order_throughput(bit alternating);
   $display("measure order_beats_per_cycle %0.3f beats %0d cycles %0d", real'(beats) / real'(cycles), beats, cycles);
   if (beats != cycles)
     env.error($sformatf("order path took %0d beats in %0d cycles with tvalid high", beats, cycles));
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// An ARM refused for the window starts window probes with nothing waiting, and a new window stops
+// them
+task automatic probe_after_window_refusal();
+  int unsigned     picked[$];
+  toe_session      s;
+  yl_strat_request arm;
+  longint          start;
+  int unsigned     probes;
+
+  void'(pick_sessions(1, picked));
+  s = env.sessions[picked[0]];
+  s.peer_shift_option = 0;
+  open_all(picked);
+  env.wait_quiet();
+  env.globals.rto_init = 3;
+  env.globals.rto_max  = 6;
+  env.write_reg(REG_RTO_INIT, 3);
+  env.write_reg(REG_RTO_MAX, 6);
+  env.write_template(spec_template(0, 150, 1));
+
+  phase($sformatf("session %0d: window of 120 bytes, ARM of a 150-byte template", s.index));
+  s.peer_window = 120;
+  env.peer_send_ack(s);
+  env.wait_cycles(100);
+  probes = s.probes;
+  spec_arm(s, 0, arm);
+  if (arm.accepted || arm.reason != REFUSE_WINDOW)
+    env.error($sformatf("ARM %s with reason %0d, expected REFUSE_WINDOW",
+                        arm.accepted ? "accepted" : "refused", arm.reason));
+
+  phase("probes with nothing waiting, answered with the same window");
+  start = now_cycle();
+  while (s.probes < probes + 3 && now_cycle() - start < 30 * TICK_CYCLES) @(posedge env.misc.clk);
+  if (s.probes < probes + 3)
+    env.error($sformatf("%0d window probes in %0d cycles after the refusal", s.probes - probes,
+                        now_cycle() - start));
+  env.note($sformatf("  %0d probes in %0d cycles after the refusal", s.probes - probes,
+                     now_cycle() - start));
+
+  phase("new window, probes stop and the ARM is taken");
+  s.peer_window = 16'hFFFF;
+  env.peer_send_ack(s);
+  env.wait_cycles(2 * TICK_CYCLES);
+  probes = s.probes;
+  env.wait_cycles(20 * TICK_CYCLES);
+  if (s.probes != probes)
+    env.error($sformatf("%0d window probes after the window changed", s.probes - probes));
+  spec_arm(s, 0, arm);
+  if (!arm.accepted) env.error($sformatf("ARM refused with reason %0d after the window opened", arm.reason));
+  void'(env.strat_send(STRAT_CANCEL, s.index));
+  spec_wait_idle();
+  env.wait_quiet();
   check_registers(picked);
   env.close_counters(counters);
 endtask

@@ -3,16 +3,19 @@
 task automatic run_rtx_test(string name, output bit found);
   found = 1;
   case (name)
-    "rto_during_speculation":   rto_during_speculation();
-    "sequence_wrap_edges":      sequence_wrap_edges();
-    "retry_limit_while_armed":  retry_limit_while_armed();
-    "reopen_after_retry_limit": reopen_after_retry_limit();
-    "probe_answer_at_snd_una":  probe_answer_at_snd_una();
-    "room_limit_partial_ack":   room_limit_partial_ack();
-    "lost_rst_after_abort":     lost_rst_after_abort();
-    "rto_backoff":              rto_backoff();
-    "rto_register_change":      rto_register_change();
-    "fast_retransmit_once":     fast_retransmit_once();
+    "rto_during_speculation":        rto_during_speculation();
+    "sequence_wrap_edges":           sequence_wrap_edges();
+    "retry_limit_while_armed":       retry_limit_while_armed();
+    "reopen_after_retry_limit":      reopen_after_retry_limit();
+    "probe_answer_at_snd_una":       probe_answer_at_snd_una();
+    "room_limit_partial_ack":        room_limit_partial_ack();
+    "lost_rst_after_abort":          lost_rst_after_abort();
+    "rto_backoff":                   rto_backoff();
+    "rto_register_change":           rto_register_change();
+    "fast_retransmit_once":          fast_retransmit_once();
+    "session_window_scale":          session_window_scale();
+    "retry_limit_committed_waiting": retry_limit_committed_waiting();
+    "retry_limit_on_wire":           retry_limit_on_wire();
     default: found = 0;
   endcase
 endtask
@@ -1314,6 +1317,536 @@ task automatic fast_retransmit_once();
   if ((rtx_event_reason(s.index, EVT_RETRANSMIT, events_from) & 8'h03) != 8'h02)
     env.error($sformatf("RETRANSMIT reason %02x after fast retransmits only",
                         rtx_event_reason(s.index, EVT_RETRANSMIT, events_from)));
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Per-session window scale
+
+// Shift the engine must send in the SYN of a session, from the register values written
+function bit [3:0] scale_expected_shift(toe_session s);
+  bit [3:0] shift;
+  shift = s.wscale_en ? s.wscale : env.globals.rcv_shift;
+  return (shift > 14) ? 4'd14 : shift;
+endfunction
+
+// Receive window the peer reads from the RCV_WND field
+function bit [31:0] scale_expected_window(toe_session s);
+  if (!s.peer_sends_wscale) return {16'd0, env.globals.rcv_wnd};
+  return {16'd0, env.globals.rcv_wnd} << scale_expected_shift(s);
+endfunction
+
+// ACK-only frames of the session from a wire index on
+function int scale_pure_acks(toe_session s, int from);
+  int total;
+  total = 0;
+  for (int i = from; i < wire_frames.size(); i++)
+    if (wire_keys[i] == session_key(s) && wire_frames[i].flags == TCP_ACK && wire_frames[i].payload.size() == 0)
+      total++;
+  return total;
+endfunction
+
+// Segment without payload at a distance from rcv_nxt, and whether the session answered it with an ACK
+task automatic scale_segment(toe_session s, bit [7:0] flags, bit [31:0] distance, output bit answered);
+  yl_frame   f;
+  yl_rx_item item;
+  int        mark;
+  mark = wire_frames.size();
+  f = env.peer_frame(s, flags, s.rcv_nxt + distance, s.snd_una);
+  f.window = 16'hFFFF;
+  item = env.send_frame(f, s.index);
+  rtx_wait_fcs(item);
+  env.wait_cycles(300);
+  answered = scale_pure_acks(s, mark) != 0;
+  for (int i = mark; i < wire_frames.size(); i++)
+    if (wire_keys[i] == session_key(s) && wire_frames[i].flags == TCP_ACK &&
+        (wire_frames[i].seq != s.snd_nxt || wire_frames[i].ack != s.rcv_nxt))
+      env.error($sformatf("session %0d answered with %s, expected ACK %08x/%08x", s.index,
+                          wire_frames[i].describe(), s.snd_nxt, s.rcv_nxt));
+endtask
+
+task automatic scale_read_window(toe_session s, bit [31:0] expected, string when);
+  bit [31:0] value;
+  env.read_reg(s.session_reg(SESS_SND_WND), value);
+  if (value != expected)
+    env.error($sformatf("session %0d SND_WND %08x %s, expected %08x", s.index, value, when, expected));
+endtask
+
+// Both edges of the receive window, for segments without payload, RSTs and payload
+task automatic scale_edges(toe_session s);
+  bit [31:0] window;
+  bit [31:0] narrow;
+  bit [31:0] value;
+  bit [31:0] rcv_before;
+  bit        answered;
+  yl_frame   f;
+  yl_rx_item item;
+  int        mark;
+  int        length;
+
+  window = scale_expected_window(s);
+  env.note($sformatf("  session %0d: WSCALE_EN %0b WSCALE %0d, peer option %0s, shift %0d, receive window %0d",
+                     s.index, s.wscale_en, s.wscale, s.peer_sends_wscale ? "sent" : "absent",
+                     scale_expected_shift(s), window));
+
+  // Narrow the peer window, so that an accepted segment shows in SND_WND
+  s.peer_window = 16'h0400;
+  env.peer_send_ack(s);
+  env.wait_cycles(100);
+  narrow = 32'h0400 << s.peer_shift;
+  scale_read_window(s, narrow, "after a window update");
+
+  // Send a segment one past the right edge, which is dropped and answered
+  scale_segment(s, TCP_ACK, window, answered);
+  if (!answered) env.error($sformatf("session %0d: no ACK for a segment at rcv_nxt + %0d", s.index, window));
+  scale_read_window(s, narrow, "after a segment past the window");
+
+  // Send RSTs past the edge and on the last byte of the window
+  scale_segment(s, TCP_RST | TCP_ACK, window, answered);
+  if (answered) env.error($sformatf("session %0d: challenge ACK for an RST at rcv_nxt + %0d", s.index, window));
+  scale_segment(s, TCP_RST | TCP_ACK, window - 1, answered);
+  if (!answered) env.error($sformatf("session %0d: no challenge ACK for an RST at rcv_nxt + %0d", s.index, window - 1));
+
+  // Send a segment on the last byte, which is taken without an answer
+  scale_segment(s, TCP_ACK, window - 1, answered);
+  if (answered)
+    env.error($sformatf("session %0d: ACK for an acceptable segment at rcv_nxt + %0d", s.index, window - 1));
+  s.peer_window = 16'hFFFF;
+  scale_read_window(s, 32'hFFFF << s.peer_shift, "after a segment on the last byte of the window");
+  read_state(s, value);
+  if (value[3:0] != TCP_ESTABLISHED)
+    env.error($sformatf("session %0d state %08x after the edge segments", s.index, value));
+
+  // Send payload one byte ahead of rcv_nxt, dropped with a duplicate ACK
+  rcv_before = s.rcv_nxt;
+  mark = wire_frames.size();
+  f = env.peer_frame(s, TCP_ACK | TCP_PSH, s.rcv_nxt + 1, s.snd_una);
+  f.payload = env.random_bytes(40);
+  item = env.send_frame(f, s.index);
+  rtx_wait_fcs(item);
+  env.wait_cycles(300);
+  if (scale_pure_acks(s, mark) == 0) env.error($sformatf("session %0d: no ACK for out-of-order payload", s.index));
+  env.read_reg(s.session_reg(SESS_RCV_NXT), value);
+  if (value != rcv_before) env.error($sformatf("session %0d RCV_NXT %08x after out-of-order payload", s.index, value));
+
+  // Send payload at rcv_nxt longer than the unscaled RCV_WND, which is taken whole
+  length = env.globals.rcv_wnd + 200 + $urandom_range(300);
+  peer_data(s, length);
+  env.wait_quiet();
+  env.read_reg(s.session_reg(SESS_RCV_NXT), value);
+  if (value != rcv_before + length)
+    env.error($sformatf("session %0d RCV_NXT %08x after %0d bytes at %08x", s.index, value, length, rcv_before));
+endtask
+
+task automatic session_window_scale();
+  int unsigned picked[$];
+  bit          enables[8] = '{0, 0, 1, 1, 1, 1, 1, 1};
+  bit [3:0]    scales[8]  = '{0, 9, 0, 3, 7, 14, 15, 7};
+  bit          options[8] = '{1, 1, 1, 1, 1, 1, 1, 0};
+  int          mark;
+  int          syns[NUM_SESSIONS];
+
+  start_wire_monitor();
+  phase("global window and shift");
+  env.globals.rcv_wnd   = 16'($urandom_range(700, 300));
+  env.globals.rcv_shift = 4'd5;
+  env.write_reg(REG_RCV_WND, {12'd0, env.globals.rcv_shift, env.globals.rcv_wnd});
+
+  // Configure each session with its own scale setting
+  void'(pick_sessions(8, picked));
+  foreach (picked[i]) begin
+    toe_session s;
+    s = env.sessions[picked[i]];
+    s.wscale_en         = enables[i];
+    s.wscale            = scales[i];
+    s.peer_sends_wscale = options[i];
+    s.peer_shift_option = 4'($urandom_range(14));
+    s.mss               = 1460;
+    s.peer_mss          = 1460;
+  end
+
+  phase("open every session at once");
+  mark = wire_frames.size();
+  open_all(picked);
+  env.wait_quiet();
+
+  // Check the SYN options and the registers of each session
+  foreach (picked[i]) begin
+    toe_session s;
+    bit [31:0]  value;
+    bytes_t     want;
+    int         found;
+    s = env.sessions[picked[i]];
+    want = {8'd2, 8'd4, s.mss[15:8], s.mss[7:0], 8'd1, 8'd3, 8'd3, 8'(scale_expected_shift(s))};
+    found = 0;
+    for (int k = mark; k < wire_frames.size(); k++) begin
+      if (wire_keys[k] != session_key(s) || wire_frames[k].flags != TCP_SYN) continue;
+      found++;
+      if (wire_frames[k].tcp_options != want || wire_frames[k].window != env.globals.rcv_wnd)
+        env.error($sformatf("session %0d SYN options %p window %0d, expected %p and %0d", s.index,
+                            wire_frames[k].tcp_options, wire_frames[k].window, want, env.globals.rcv_wnd));
+    end
+    if (found == 0) env.error($sformatf("session %0d: no SYN seen", s.index));
+    syns[s.index] = found;
+    env.read_reg(s.session_reg(SESS_MSS), value);
+    if (value != {11'd0, s.wscale_en, s.wscale, s.mss})
+      env.error($sformatf("session %0d MSS register reads %08x", s.index, value));
+    env.read_reg(s.session_reg(SESS_PEER), value);
+    if (value[19:16] != s.peer_shift || value[15:0] != s.eff_mss)
+      env.error($sformatf("session %0d PEER register reads %08x, expected shift %0d and MSS %0d", s.index, value,
+                          s.peer_shift, s.eff_mss));
+  end
+
+  phase("orders and peer data on every session");
+  repeat (3) begin
+    foreach (picked[i]) begin
+      order_when_room(env.sessions[picked[i]], $urandom_range(1460, 1));
+      peer_data(env.sessions[picked[i]], $urandom_range(1460, 1));
+    end
+  end
+  env.wait_quiet();
+
+  phase("receive window edges, session by session");
+  foreach (picked[i]) scale_edges(env.sessions[picked[i]]);
+
+  phase("close");
+  check_registers(picked);
+  close_and_wait(picked);
+
+  // Check the window field of every frame the sessions sent
+  foreach (picked[i]) begin
+    toe_session s;
+    int         frames;
+    s = env.sessions[picked[i]];
+    frames = 0;
+    for (int k = mark; k < wire_frames.size(); k++) begin
+      if (wire_keys[k] != session_key(s)) continue;
+      frames++;
+      if (wire_frames[k].window != env.globals.rcv_wnd)
+        env.error($sformatf("session %0d frame %s carries window %0d, expected %0d", s.index,
+                            wire_frames[k].describe(), wire_frames[k].window, env.globals.rcv_wnd));
+    end
+    env.note($sformatf("  session %0d: %0d frames, %0d SYN, window field %0d on each", s.index, frames,
+                       syns[s.index], env.globals.rcv_wnd));
+  end
+  env.close_counters(counters);
+endtask
+
+// Retry limit while the speculative frame waits behind another frame, or is on the wire
+
+// Cycles after the expiry tick within which the kill is taken to act, with the event pipeline idle
+localparam int DR7_KILL_REACH = 24;
+
+// Tick on which a lone segment's timer expires, from the RST of a retry-limit kill with nothing armed
+task automatic dr7_calibrate(toe_session s, output int ticks);
+  int index;
+  int rst;
+  ticks = env.globals.rto_init;
+  rtx_hold_peer(s);
+  rtx_send_lone(s, 64, index);
+  if (index < 0) return;
+  s.expect_rst = 1;
+  s.expect_event(EVT_RESET, 0, now_cycle());
+  rtx_wait_kill_rst(s, index + 1, (env.globals.rto_init + 3) * TICK_CYCLES, rst);
+  if (rst >= 0) begin
+    ticks = rtx_tick_number(wire_ends[index], wire_starts[rst]);
+    if (ticks != env.globals.rto_init && ticks != env.globals.rto_init + 1)
+      env.error($sformatf("retry-limit RST after tick %0d from the send, RTO_INIT %0d", ticks, env.globals.rto_init));
+  end
+  env.note($sformatf("  lone segment is killed on tick %0d after it was sent", ticks));
+  rtx_settle_killed(s);
+  spec_reopen(s);
+endtask
+
+// Outcome of the kill at the ports, against the sequence values from before the frame. A frame that
+// passed its commit point before the kill is completed, and only then moves snd_nxt.
+task automatic dr7_check_kill(toe_session s, int mark, int events_from, int disarms_from, bit [31:0] una,
+                              bit [31:0] nxt, bit [31:0] rcv, longint expiry, longint latest,
+                              input bit completed = 0);
+  yl_strat_request late[3];
+  bit [31:0]       value;
+  bit [31:0]       rst_seq;
+  int              rst;
+  int              whole;
+
+  // Wait for the RST and check its sequence number
+  rst_seq = completed ? nxt + env.templates[0].length : nxt;
+  rtx_wait_kill_rst(s, mark, 4000, rst);
+  if (rst >= 0 && (wire_frames[rst].flags != (TCP_RST | TCP_ACK) || wire_frames[rst].seq != rst_seq ||
+                   wire_frames[rst].ack != rcv))
+    env.error($sformatf("retry-limit RST %s, expected RST/ACK %08x/%08x", wire_frames[rst].describe(), rst_seq,
+                        rcv));
+  while (env.disarm_expects.size() != 0) @(posedge env.misc.clk);
+  env.wait_cycles(10);
+
+  // Check the strat_disarm_o pulse after the expiry, none for a completed frame
+  if (rtx_disarm_cycles.size() != disarms_from + (completed ? 0 : 1))
+    env.error($sformatf("%0d strat_disarm_o pulses for one kill, frame %0s", rtx_disarm_cycles.size() - disarms_from,
+                        completed ? "completed" : "cut"));
+  else if (!completed && (rtx_disarm_cycles[disarms_from] < expiry || rtx_disarm_cycles[disarms_from] > latest))
+    env.error($sformatf("strat_disarm_o in cycle %0d, expiry tick %0d, expected by %0d",
+                        rtx_disarm_cycles[disarms_from], expiry, latest));
+  else if (!completed)
+    env.note($sformatf("  expiry tick %0d, strat_disarm_o %0d, RST at %0d", expiry, rtx_disarm_cycles[disarms_from],
+                       (rst >= 0) ? wire_starts[rst] : -1));
+
+  // Send requests after the kill, each refused as not armed
+  late[0] = env.strat_send(STRAT_COMMIT, s.index);
+  late[1] = env.strat_send(STRAT_BIND, s.index, 0, 0, spec_value());
+  late[2] = env.strat_send(STRAT_CANCEL, s.index);
+  foreach (late[i]) begin
+    env.strat_wait(late[i]);
+    if (late[i].accepted || late[i].reason != REFUSE_NOT_ARMED)
+      env.error($sformatf("request op %0d after the kill answered accepted %0b reason %0d", late[i].op,
+                          late[i].accepted, late[i].reason));
+  end
+
+  // Read the state and sequence registers
+  read_state(s, value);
+  if (value[3:0] != TCP_CLOSED || value[STATE_ARMED_BIT])
+    env.error($sformatf("state register %08x after the retry limit", value));
+  env.read_reg(s.session_reg(SESS_SND_NXT), value);
+  if (value != rst_seq) env.error($sformatf("SND_NXT %08x after the kill, expected %08x", value, rst_seq));
+  env.read_reg(s.session_reg(SESS_SND_UNA), value);
+  if (value != una) env.error($sformatf("SND_UNA %08x after the kill, %08x before the frame", value, una));
+
+  // Count the whole frames of the template
+  env.wait_cycles(2 * TICK_CYCLES);
+  whole = 0;
+  for (int i = mark; i < wire_frames.size(); i++)
+    if (wire_keys[i] == session_key(s) && wire_frames[i].payload.size() == env.templates[0].length) whole++;
+  if (whole != (completed ? 1 : 0))
+    env.error($sformatf("%0d whole frames of the speculative template, frame %0s", whole,
+                        completed ? "completed" : "cut"));
+
+  // Check the events once the model has taken them
+  rtx_settle_killed(s);
+  if (count_events(s.index, EVT_RESET, events_from) != 1 || count_events(s.index, EVT_RETRANSMIT, events_from) != 0 ||
+      count_events(s.index, EVT_ARM_REFUSED, events_from) != (completed ? 0 : 1) ||
+      !completed && rtx_event_reason(s.index, EVT_ARM_REFUSED, events_from) != REFUSE_NOT_ESTAB)
+    env.error($sformatf("events RESET %0d RETRANSMIT %0d ARM_REFUSED %0d (reason %0d), frame %0s",
+                        count_events(s.index, EVT_RESET, events_from),
+                        count_events(s.index, EVT_RETRANSMIT, events_from),
+                        count_events(s.index, EVT_ARM_REFUSED, events_from),
+                        rtx_event_reason(s.index, EVT_ARM_REFUSED, events_from), completed ? "completed" : "cut"));
+endtask
+
+// Full-size order of another session, held back by a small peer window
+task automatic dr7_hold_other(toe_session other);
+  other.peer_window = 16'd64;
+  env.peer_send_ack(other);
+  env.wait_cycles(60);
+  env.queue_order(other.index, 1460);
+endtask
+
+// Kill with the frame committed and waiting behind a frame of another session that started lead
+// cycles before the expiry tick
+task automatic dr7_waiting_round(toe_session s, toe_session other, int ticks, int lead);
+  yl_strat_request arm;
+  yl_strat_request commit;
+  int              index;
+  int              mark;
+  int              events_from;
+  int              disarms_from;
+  int              aborted_from;
+  int              other_frame;
+  longint          expiry;
+  longint          other_start;
+  longint          arm_at;
+  longint          at;
+  bit [31:0]       una;
+  bit [31:0]       nxt;
+  bit [31:0]       rcv;
+
+  rtx_hold_peer(s);
+  dr7_hold_other(other);
+  mark         = wire_frames.size();
+  events_from  = event_codes.size();
+  disarms_from = rtx_disarm_cycles.size();
+  aborted_from = env.tx.aborted;
+  rtx_send_lone(s, 64, index);
+  if (index < 0) return;
+  una    = s.snd_una;
+  nxt    = s.commit_tail;
+  rcv    = s.rcv_nxt;
+  expiry = tick_after(wire_ends[index], ticks);
+  s.expect_rst = 1;
+  s.expect_event(EVT_RESET, 0, expiry);
+
+  // Open the other window so that its frame starts about lead cycles before the expiry
+  wait_until(expiry - lead - 24);
+  other.peer_window = 16'hFFFF;
+  env.peer_send_ack(other);
+  other_start = -1;
+  while (other_start < 0 && now_cycle() < expiry - 24) begin
+    spec_edge(at);
+    if (env.lane_in_frame && env.lane_start == at - 1) other_start = at - 1;
+  end
+  if (other_start < 0) begin
+    env.error($sformatf("lead %0d: no frame started before the expiry tick %0d", lead, expiry));
+    dr7_check_kill(s, mark, events_from, disarms_from, una, nxt, rcv, expiry, expiry + DR7_KILL_REACH);
+    env.wait_quiet();
+    spec_reopen(s);
+    return;
+  end
+
+  // Arm, bind and commit behind it
+  arm_at = other_start + 2;
+  arm = env.strat_send(STRAT_ARM, s.index, 0, 0, 0, arm_at);
+  at = spec_bind_all(s.index, env.templates[0], arm_at + STRAT_RSP_LATENCY + 1);
+  commit = env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at);
+  env.strat_wait(commit);
+  if (!arm.accepted || !commit.accepted)
+    env.error($sformatf("lead %0d: ARM answered %0b/%0d, COMMIT %0b/%0d", lead, arm.accepted, arm.reason,
+                        commit.accepted, commit.reason));
+  if (at + 1 >= expiry)
+    env.error($sformatf("lead %0d: COMMIT in cycle %0d, not before the expiry %0d", lead, at, expiry));
+  env.spec_kill(s, expiry, expiry + DR7_KILL_REACH);
+  dr7_check_kill(s, mark, events_from, disarms_from, una, nxt, rcv, expiry, expiry + DR7_KILL_REACH);
+
+  // Check the placement: the other frame was still on the wire after the kill
+  other_frame = -1;
+  for (int i = mark; i < wire_frames.size(); i++) if (wire_starts[i] == other_start) other_frame = i;
+  if (other_frame < 0 || wire_keys[other_frame] != session_key(other) ||
+      wire_frames[other_frame].payload.size() != 1460)
+    env.error($sformatf("lead %0d: the frame at cycle %0d is not the held order of session %0d", lead, other_start,
+                        other.index));
+  else if (wire_ends[other_frame] <= expiry + DR7_KILL_REACH)
+    env.error($sformatf("lead %0d: the frame in front ended at %0d, before the kill could land", lead,
+                        wire_ends[other_frame]));
+  else
+    env.note($sformatf("  lead %0d: frame in front %0d to %0d, COMMIT %0d, expiry %0d", lead, other_start,
+                       wire_ends[other_frame], at, expiry));
+  if (env.tx.aborted != aborted_from)
+    env.error($sformatf("lead %0d: %0d frames aborted, the waiting frame must be withdrawn unsent", lead,
+                        env.tx.aborted - aborted_from));
+  if (s.spec_frames != 0 || s.spec_aborted != 0)
+    env.error($sformatf("lead %0d: the withdrawn frame reached the lane", lead));
+  env.wait_quiet();
+  spec_reopen(s);
+endtask
+
+task automatic retry_limit_committed_waiting();
+  int unsigned picked[$];
+  toe_session  s;
+  toe_session  other;
+  int          ticks;
+  int          leads[4] = '{150, 110, 70, 40};
+
+  rtx_start_monitors();
+  rtx_timers(3, 12, 0);
+  spec_open(2, picked, 1);
+  s     = env.sessions[picked[0]];
+  other = env.sessions[picked[1]];
+  env.write_template(spec_template(0, 200, 2));
+
+  phase("calibrate the expiry of a lone segment at RETRY_LIMIT 0");
+  dr7_calibrate(s, ticks);
+
+  foreach (leads[i]) begin
+    phase($sformatf("retry limit with the frame committed behind another, lead %0d", leads[i]));
+    dr7_waiting_round(s, other, ticks, leads[i]);
+  end
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Kill with the frame on the wire, its /S/ offset cycles from the expiry tick
+task automatic dr7_wire_round(toe_session s, int ticks, int offset);
+  yl_strat_request arm;
+  yl_strat_request commit;
+  int              index;
+  int              mark;
+  int              events_from;
+  int              disarms_from;
+  int              aborted_from;
+  longint          expiry;
+  longint          commit_at;
+  longint          arm_at;
+  longint          frame_start;
+  longint          last_word;
+  longint          frame_end;
+  bit [31:0]       una;
+  bit [31:0]       nxt;
+  bit [31:0]       rcv;
+  bit              completed;
+
+  rtx_hold_peer(s);
+  mark         = wire_frames.size();
+  events_from  = event_codes.size();
+  disarms_from = rtx_disarm_cycles.size();
+  aborted_from = env.tx.aborted;
+  rtx_send_lone(s, 64, index);
+  if (index < 0) return;
+  una    = s.snd_una;
+  nxt    = s.commit_tail;
+  rcv    = s.rcv_nxt;
+  expiry = tick_after(wire_ends[index], ticks);
+  s.expect_rst = 1;
+  s.expect_event(EVT_RESET, 0, expiry);
+  completed = offset + 1 + int'((54 + 4 * s.vlan_en + env.templates[0].length - 1) / 8) < 0;
+
+  // Commit so that /S/ lands offset cycles from the expiry on the reserved idle port
+  commit_at = expiry + offset - 2;
+  arm_at    = commit_at - 12;
+  arm = env.strat_send(STRAT_ARM, s.index, 0, 0, 0, arm_at);
+  void'(spec_bind_all(s.index, env.templates[0], arm_at + STRAT_RSP_LATENCY + 1));
+  commit = env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, commit_at);
+  env.strat_wait(commit);
+  if (!arm.accepted || !commit.accepted)
+    env.error($sformatf("offset %0d: ARM answered %0b/%0d, COMMIT %0b/%0d", offset, arm.accepted, arm.reason,
+                        commit.accepted, commit.reason));
+  if (!completed) env.spec_kill(s, expiry, expiry + DR7_KILL_REACH);
+  spec_wait_start();
+  if (env.lane_spec == null) begin
+    env.error($sformatf("offset %0d: the speculative frame did not start", offset));
+  end else begin
+    frame_start = env.lane_spec.start_cycle;
+    last_word   = frame_start + 1 + (54 + 4 * s.vlan_en + env.templates[0].length - 1) / 8;
+    while (env.lane_spec != null) @(posedge env.misc.clk);
+    frame_end = env.spec_end_cycle;
+    env.note($sformatf("  offset %0d: /S/ %0d, expiry %0d, frame ends %0d, last payload word due %0d", offset,
+                       frame_start, expiry, frame_end, last_word));
+    if (frame_start >= expiry) env.error($sformatf("offset %0d: /S/ in cycle %0d, not before the expiry", offset,
+                                                   frame_start));
+
+    // Check that a frame past its commit point completed, and that any other ended with /E/ in time
+    if (completed) begin
+      if (env.tx.aborted != aborted_from)
+        env.error($sformatf("offset %0d: the frame passed its commit point before the expiry and was aborted",
+                            offset));
+    end else if (env.tx.aborted != aborted_from + 1) begin
+      env.error($sformatf("offset %0d: the frame on the wire was not aborted with /E/", offset));
+    end else if (frame_end <= expiry || frame_end > last_word || frame_end > expiry + DR7_KILL_REACH + 1) begin
+      env.error($sformatf("offset %0d: abort word in cycle %0d, expiry %0d, last payload word %0d", offset,
+                          frame_end, expiry, last_word));
+    end
+  end
+  dr7_check_kill(s, mark, events_from, disarms_from, una, nxt, rcv, expiry, expiry + DR7_KILL_REACH + 4,
+                 completed);
+  env.wait_quiet();
+  spec_reopen(s);
+endtask
+
+task automatic retry_limit_on_wire();
+  int unsigned picked[$];
+  toe_session  s;
+  int          ticks;
+  int          offsets[5] = '{-2, -6, -10, -16, -50};
+
+  rtx_start_monitors();
+  rtx_timers(3, 12, 0);
+  spec_open(2, picked, 1);
+  s = env.sessions[picked[0]];
+  env.write_template(spec_template(0, 256, 2));
+
+  phase("calibrate the expiry of a lone segment at RETRY_LIMIT 0");
+  dr7_calibrate(s, ticks);
+
+  foreach (offsets[i]) begin
+    phase($sformatf("retry limit with the frame on the wire, /S/ %0d cycles from the expiry tick", offsets[i]));
+    dr7_wire_round(s, ticks, offsets[i]);
+  end
   check_registers(picked);
   env.close_counters(counters);
 endtask

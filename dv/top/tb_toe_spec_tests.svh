@@ -1159,31 +1159,165 @@ typedef enum int unsigned {
   SPEC_UPSET_CLOSE_ARMED,
   SPEC_UPSET_RST_ON_WIRE,
   SPEC_UPSET_RST_AT_COMMIT,
-  SPEC_UPSET_ORDER_ARMED
+  SPEC_UPSET_ORDER_ARMED,
+  SPEC_UPSET_ABORT_ON_WIRE,
+  SPEC_UPSET_ABORT_AT_COMMIT
 } spec_upset_e;
 
-function spec_upset_e spec_pick_upset();
+// Session conditions that a spec_random round sets up before its ARM
+typedef enum int unsigned {
+  SPEC_SETUP_PLAIN,
+  SPEC_SETUP_WINDOW,
+  SPEC_SETUP_FIXUP,
+  SPEC_SETUP_UNSENT,
+  SPEC_SETUP_INGRESS,
+  SPEC_SETUP_HELD
+} spec_setup_e;
+
+// Rounds of spec_random, and the round after which unreached cases get a larger weight
+localparam int unsigned SPEC_ROUNDS = 120;
+localparam int unsigned SPEC_STEER_ROUND = 40;
+
+// Index drawn with the given weights
+function int unsigned spec_pick(int unsigned weights[$]);
+  int unsigned total;
   int unsigned draw;
-  draw = $urandom_range(99);
-  if (draw < 3) return SPEC_UPSET_RST_ARMED;
-  if (draw < 6) return SPEC_UPSET_ABORT_ARMED;
-  if (draw < 9) return SPEC_UPSET_CLOSE_ARMED;
-  if (draw < 12) return SPEC_UPSET_RST_ON_WIRE;
-  if (draw < 16) return SPEC_UPSET_RST_AT_COMMIT;
-  if (draw < 20) return SPEC_UPSET_ORDER_ARMED;
-  return SPEC_UPSET_NONE;
+  total = 0;
+  foreach (weights[i]) total += weights[i];
+  draw = $urandom_range(total - 1);
+  foreach (weights[i]) begin
+    if (draw < weights[i]) return i;
+    draw -= weights[i];
+  end
+  return 0;
+endfunction
+
+function bit spec_unreached(string names[$]);
+  foreach (names[i]) if (!env.cover_hits.exists(names[i])) return 1;
+  return 0;
 endfunction
 
 function string spec_upset_name(spec_upset_e upset);
   case (upset)
-    SPEC_UPSET_RST_ARMED:     return "spec random RST while armed";
-    SPEC_UPSET_ABORT_ARMED:   return "spec random ABORT while armed";
-    SPEC_UPSET_CLOSE_ARMED:   return "spec random CLOSE while armed";
-    SPEC_UPSET_RST_ON_WIRE:   return "spec random RST on the wire";
-    SPEC_UPSET_RST_AT_COMMIT: return "spec random RST at the commit point";
-    SPEC_UPSET_ORDER_ARMED:   return "spec random order queued while armed";
-    default:                  return "spec random undisturbed";
+    SPEC_UPSET_RST_ARMED:       return "spec random RST while armed";
+    SPEC_UPSET_ABORT_ARMED:     return "spec random ABORT while armed";
+    SPEC_UPSET_CLOSE_ARMED:     return "spec random CLOSE while armed";
+    SPEC_UPSET_RST_ON_WIRE:     return "spec random RST on the wire";
+    SPEC_UPSET_RST_AT_COMMIT:   return "spec random RST at the commit point";
+    SPEC_UPSET_ORDER_ARMED:     return "spec random order queued while armed";
+    SPEC_UPSET_ABORT_ON_WIRE:   return "spec random ABORT on the wire";
+    SPEC_UPSET_ABORT_AT_COMMIT: return "spec random ABORT at the commit point";
+    default:                    return "spec random undisturbed";
   endcase
+endfunction
+
+function string spec_setup_name(spec_setup_e setup);
+  case (setup)
+    SPEC_SETUP_WINDOW:  return "zero window reopened around the ARM check";
+    SPEC_SETUP_FIXUP:   return "template with a zero fixup or TCP checksum";
+    SPEC_SETUP_UNSENT:  return "order held by a zero window";
+    SPEC_SETUP_INGRESS: return "ARM during an order packet";
+    SPEC_SETUP_HELD:    return "record ring full, then three duplicate ACKs";
+    default:            return "plain";
+  endcase
+endfunction
+
+function string spec_window_case(int unsigned distance);
+  return $sformatf("spec random window update with the ARM check at c + %0d", distance);
+endfunction
+
+// Required cases that each disturbance or setup reaches
+function void spec_upset_cases(spec_upset_e upset, ref string names[$]);
+  names.push_back(spec_upset_name(upset));
+  case (upset)
+    SPEC_UPSET_RST_ARMED, SPEC_UPSET_ABORT_ARMED: names.push_back("spec kill while SPEC_ARMED");
+    SPEC_UPSET_CLOSE_ARMED:   names.push_back("spec close of an armed frame");
+    SPEC_UPSET_RST_ON_WIRE:   names.push_back("spec kill while SPEC_ON_WIRE");
+    SPEC_UPSET_ORDER_ARMED:   names.push_back($sformatf("order dropped %0d", ODROP_SPEC));
+    SPEC_UPSET_ABORT_ON_WIRE: names.push_back("spec random ABORT meets the frame, frame aborted");
+    SPEC_UPSET_ABORT_AT_COMMIT: names.push_back("spec random ABORT meets the frame, frame completed");
+    default: ;
+  endcase
+endfunction
+
+function void spec_setup_cases(spec_setup_e setup, ref string names[$]);
+  case (setup)
+    SPEC_SETUP_WINDOW: begin
+      for (int distance = 3; distance <= 5; distance++) names.push_back(spec_window_case(distance));
+      names.push_back("spec arm refused REFUSE_WINDOW");
+    end
+    SPEC_SETUP_FIXUP: begin
+      names.push_back("tx speculative fixup sent as 0x0000");
+      names.push_back("tx speculative fixup sent as 0xFFFF");
+      names.push_back("tx speculative TCP checksum 0x0000");
+    end
+    SPEC_SETUP_UNSENT: begin
+      names.push_back("spec arm refused REFUSE_UNSENT");
+      names.push_back("spec arm refused REFUSE_CLOSE_PEND");
+    end
+    SPEC_SETUP_INGRESS: names.push_back("spec arm refused REFUSE_INGRESS_OPEN");
+    SPEC_SETUP_HELD: begin
+      names.push_back("spec arm refused REFUSE_ROOM");
+      names.push_back("spec arm refused REFUSE_RETRANSMIT");
+    end
+    default: ;
+  endcase
+endfunction
+
+// Cases of the plain rounds: stray requests, binds and cancels
+function void spec_plain_cases(ref string names[$]);
+  names.push_back("spec arm refused REFUSE_SPEC_BUSY");
+  names.push_back("spec arm refused REFUSE_NOT_ESTAB");
+  names.push_back("spec arm refused REFUSE_TEMPLATE");
+  names.push_back("spec STRAT_BIND refused REFUSE_NOT_ARMED");
+  names.push_back("spec STRAT_COMMIT refused REFUSE_NOT_ARMED");
+  names.push_back("spec STRAT_CANCEL refused REFUSE_NOT_ARMED");
+  names.push_back("spec STRAT_BIND refused REFUSE_TOO_LATE");
+  names.push_back("spec cancel in the cycle of the last payload word");
+  names.push_back("spec cancel one cycle before the last payload word");
+  names.push_back("spec cancel in the cycle of the last payload word, FCS in the next word");
+  names.push_back("spec cancel one cycle before the last payload word, FCS in the next word");
+  names.push_back("spec bind at an odd offset");
+  names.push_back("tx speculative frame of odd length");
+endfunction
+
+function spec_setup_e spec_pick_setup(int unsigned round);
+  int unsigned weights[$];
+  weights = '{64, 12, 10, 5, 5, 4};
+  for (int setup = 1; setup < weights.size(); setup++) begin
+    string names[$];
+    spec_setup_cases(spec_setup_e'(setup), names);
+    if (round >= SPEC_STEER_ROUND && spec_unreached(names)) weights[setup] *= 4;
+  end
+  return spec_setup_e'(spec_pick(weights));
+endfunction
+
+function spec_upset_e spec_pick_upset(int unsigned round);
+  int unsigned weights[$];
+  weights = '{64, 4, 4, 4, 4, 5, 5, 4, 5};
+  for (int upset = 1; upset < weights.size(); upset++) begin
+    string names[$];
+    spec_upset_cases(spec_upset_e'(upset), names);
+    if (round >= SPEC_STEER_ROUND && spec_unreached(names)) weights[upset] *= 4;
+  end
+  return spec_upset_e'(spec_pick(weights));
+endfunction
+
+// Valid template that the session can take, from the ones written at the start
+function int unsigned spec_random_template(toe_session s);
+  int unsigned index;
+  for (int attempt = 0; attempt < 50; attempt++) begin
+    index = $urandom_range(NUM_TEMPLATES - 3);
+    if (env.templates[index].valid && env.templates[index].length <= s.eff_mss) return index;
+  end
+  return index;
+endfunction
+
+// Session that the test never opened
+function int unsigned spec_closed_session(int unsigned picked[$]);
+  int unsigned index;
+  do index = $urandom_range(NUM_SESSIONS - 1); while (index inside {picked});
+  return index;
 endfunction
 
 // Background traffic of spec_random, members because tasks may not write ref arguments after a delay
@@ -1231,6 +1365,7 @@ endfunction
 // Kill or CLOSE of the armed frame, then a COMMIT that must be refused
 task automatic spec_random_kill_armed(toe_session s, spec_upset_e upset, int unsigned others[$]);
   yl_strat_request commit;
+  yl_strat_request arm;
   case (upset)
     SPEC_UPSET_RST_ARMED: begin
       spec_peer_rst(s);
@@ -1243,26 +1378,308 @@ task automatic spec_random_kill_armed(toe_session s, spec_upset_e upset, int uns
   while (env.disarm_expects.size() != 0) @(posedge env.misc.clk);
   commit = env.strat_send(STRAT_COMMIT, s.index);
   env.strat_wait(commit);
+
+  // Arm the killed session again now and then
+  if (upset != SPEC_UPSET_CLOSE_ARMED && $urandom_range(2) == 0) spec_arm(s, spec_random_template(s), arm);
   env.hit(spec_upset_name(upset));
   spec_random_reopen(s, others);
 endtask
 
-// Check that every disturbance was reached at least once
-function void spec_random_required();
-  string name;
-  for (int kind = SPEC_UPSET_RST_ARMED; kind <= SPEC_UPSET_ORDER_ARMED; kind++) begin
-    name = spec_upset_name(spec_upset_e'(kind));
-    if (!env.cover_hits.exists(name)) env.error($sformatf("required case never reached: %s", name));
+// Close the window, then reopen it with the ARM's check cycle a drawn distance after the update's
+// last FCS byte (cycle c)
+task automatic spec_random_window(toe_session s, int unsigned index, output yl_strat_request arm);
+  int unsigned weights[$];
+  int unsigned distance;
+  yl_frame f;
+  yl_rx_item item;
+  longint fcs;
+
+  // Close the window
+  s.peer_window = 0;
+  env.peer_send_ack(s);
+  env.wait_cycles(60);
+
+  // Draw a distance from 2 to 6, mostly around the cycle the rule leaves open
+  weights = '{1, 3, 3, 3, 1};
+  for (int d = 3; d <= 5; d++) if (!env.cover_hits.exists(spec_window_case(d))) weights[d-2] *= 3;
+  distance = 2 + spec_pick(weights);
+
+  // Reopen with a bare window update
+  s.peer_window = 16'hFFFF;
+  f = env.peer_frame(s, TCP_ACK, s.peer_snd_nxt, s.peer_rcv_nxt);
+  item = env.send_frame(f, s.index, RX_GOOD, -1, 0, $urandom_range(1));
+  while (item.start_cycle < 0) @(posedge env.misc.clk);
+  fcs = spec_fcs_cycle(item);
+  if (fcs + distance - 1 <= now_cycle()) begin
+    env.error($sformatf("window update ends in cycle %0d, too close for an ARM check at c + %0d", fcs, distance));
+    arm = env.strat_send(STRAT_ARM, s.index, index);
+    env.strat_wait(arm);
+    return;
   end
-  name = $sformatf("order dropped %0d", ODROP_SPEC);
-  if (!env.cover_hits.exists(name)) env.error("required case never reached: order dropped as ODROP_SPEC");
-  else env.cover_hits["spec random order dropped as ODROP_SPEC"] = env.cover_hits[name];
-  if (!env.cover_hits.exists("spec kill while SPEC_ARMED"))
-    env.error("required case never reached: spec kill while SPEC_ARMED");
-  if (!env.cover_hits.exists("spec kill while SPEC_ON_WIRE"))
-    env.error("required case never reached: spec kill while SPEC_ON_WIRE");
-  if (!env.cover_hits.exists("spec close of an armed frame"))
-    env.error("required case never reached: spec close of an armed frame");
+  arm = env.strat_send(STRAT_ARM, s.index, index, 0, 0, fcs + distance - 1);
+  env.strat_wait(arm);
+  env.hit(spec_window_case(distance));
+  if (distance == 4) env.hit({spec_window_case(distance), arm.accepted ? ", seen" : ", not seen"});
+
+  // A check at c + 3 or earlier never sees the update, one at c + 5 or later always does
+  if (distance <= 3 && (arm.accepted || arm.reason != REFUSE_WINDOW))
+    env.error($sformatf("ARM checked at c + %0d answered %s, expected REFUSE_WINDOW", distance,
+                        arm.accepted ? "accepted" : refuse_name(arm.reason)));
+  if (distance >= 5 && !arm.accepted)
+    env.error($sformatf("ARM checked at c + %0d refused with %s after the window opened", distance,
+                        refuse_name(arm.reason)));
+endtask
+
+// Place a fixup word in the last two payload bytes, weighted as the payload sum weighs them
+function void spec_set_fixup(toe_template shape, bit [15:0] value);
+  int unsigned last;
+  last = shape.length - 1;
+  if ((last - 1) % 2 == 0) {shape.payload[last-1], shape.payload[last]} = value;
+  else {shape.payload[last], shape.payload[last-1]} = value;
+endfunction
+
+// Template whose fixup or TCP checksum computes to zero, sent whole
+task automatic spec_random_fixup(toe_session s);
+  toe_template shape;
+  yl_strat_request arm;
+  int unsigned index;
+  int unsigned length;
+  int unsigned kind;
+  int unsigned weights[$];
+  bit [15:0] fixup;
+  bit [63:0] values[NUM_FIELDS];
+  longint at;
+
+  // Field 0 at least two bytes wide, in the spare template
+  index = NUM_TEMPLATES - 2;
+  do begin
+    length = $urandom_range(TEMPLATE_BYTES, 10);
+    shape  = spec_template(index, length, $urandom_range(NUM_FIELDS, 1));
+  end while (shape.width[0] < 2);
+
+  // Kinds: eight-byte fields of zeros bound with all ones under a zero fixup, fixup 0xFFFF with the
+  // placeholders bound again, a random fixup cancelled by field 0, and a TCP checksum of zero
+  weights = '{1, 1, 2, 2};
+  if (!env.cover_hits.exists("tx speculative fixup sent as 0x0000")) weights[0] *= 3;
+  if (!env.cover_hits.exists("tx speculative fixup sent as 0xFFFF")) begin
+    weights[1] *= 3;
+    weights[2] *= 3;
+  end
+  if (!env.cover_hits.exists("tx speculative TCP checksum 0x0000")) weights[3] *= 3;
+  kind = spec_pick(weights);
+
+  // Every adder input of the fixup is then zero, which the fixup arithmetic sends as 0x0000
+  if (kind == 0) begin
+    int unsigned count;
+    int unsigned slot;
+    count = (length - 2) / FIELD_MAX_BYTES;
+    count = $urandom_range((count < NUM_FIELDS) ? count : NUM_FIELDS, 1);
+    slot  = (length - 2) / count;
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      shape.used[f] = f < count;
+      if (!shape.used[f]) continue;
+      shape.width[f]  = FIELD_MAX_BYTES;
+      shape.offset[f] = f * slot + $urandom_range(slot - FIELD_MAX_BYTES);
+      for (int i = 0; i < FIELD_MAX_BYTES; i++) shape.payload[shape.offset[f]+i] = 8'h00;
+    end
+  end
+
+  for (int f = 0; f < NUM_FIELDS; f++) begin
+    values[f] = (kind == 0) ? '1 : spec_value();
+    if (kind == 1)
+      for (int i = 0; i < shape.width[f]; i++) values[f][8*(shape.width[f]-1-i)+:8] = shape.payload[shape.offset[f]+i];
+  end
+  case (kind)
+    0: fixup = 16'h0000;
+    1: fixup = 16'hFFFF;
+    default: fixup = 16'($urandom);
+  endcase
+  spec_set_fixup(shape, fixup);
+
+  // Field 0 carries the ones' complement difference of every other byte in its first two bytes
+  if (kind == 2) begin
+    bit [15:0] target;
+    int unsigned first;
+    target = fixup;
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      if (!shape.used[f]) continue;
+      for (int i = 0; i < shape.width[f]; i++) begin
+        int unsigned offset;
+        offset = shape.offset[f] + i;
+        target = csum_add(target, env.byte_weight(shape.payload[offset], offset));
+        if (f != 0) target = csum_add(target, ~env.byte_weight(values[f][8*(shape.width[f]-1-i)+:8], offset));
+      end
+    end
+    first = shape.offset[0];
+    values[0] = 0;
+    values[0][8*(shape.width[0]-1)+:8] = (first % 2 == 0) ? target[15:8] : target[7:0];
+    values[0][8*(shape.width[0]-2)+:8] = (first % 2 == 0) ? target[7:0] : target[15:8];
+  end
+
+  // Fixup equal to the checksum of the frame with a zero fixup, so the sent checksum computes to zero
+  if (kind == 3) begin
+    toe_spec_frame trial;
+    bytes_t frame_bytes;
+    bit zero;
+    yl_frame parsed;
+    spec_set_fixup(shape, 16'h0000);
+    trial              = new();
+    trial.session      = s.index;
+    trial.shape        = shape;
+    trial.seq          = s.commit_tail;
+    trial.header_bytes = 54 + 4 * s.vlan_en;
+    trial.placeholder  = shape.bytes();
+    frame_bytes = env.spec_frame_bytes(trial, s.rcv_nxt, zero);
+    parsed = new();
+    void'(parsed.unpack(frame_bytes));
+    spec_set_fixup(shape, parsed.tcp_csum);
+  end
+  env.write_template(shape);
+  env.hit($sformatf("spec random fixup round of kind %0d", kind));
+
+  // Bind every field, commit, and let the frame complete
+  spec_arm(s, index, arm);
+  if (!arm.accepted) return;
+  spec_edge(at);
+  at++;
+  for (int f = 0; f < NUM_FIELDS; f++) begin
+    if (!shape.used[f]) continue;
+    void'(env.strat_send(STRAT_BIND, s.index, 0, f, values[f], at));
+    at++;
+  end
+  void'(env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at));
+  spec_wait_start();
+  spec_wait_idle();
+endtask
+
+// Committed bytes held back by a zero window, then a CLOSE that waits behind them
+task automatic spec_random_unsent(toe_session s, int unsigned index, int unsigned others[$]);
+  yl_strat_request arm;
+  bit closing;
+
+  // Close the window and commit an order behind it
+  s.peer_window = 0;
+  env.peer_send_ack(s);
+  env.wait_cycles(60);
+  env.queue_order(s.index, $urandom_range(s.eff_mss, 1));
+  while (s.queued_bytes != 0) @(posedge env.misc.clk);
+  env.wait_cycles(20);
+  spec_arm(s, index, arm);
+  if (arm.accepted) void'(env.strat_send(STRAT_CANCEL, s.index));
+
+  // Close behind the unsent order in half of the rounds
+  closing = $urandom_range(1) || !env.cover_hits.exists("spec arm refused REFUSE_CLOSE_PEND");
+  if (closing) begin
+    env.close_session(s);
+    env.wait_cycles(30);
+    spec_arm(s, index, arm);
+    if (arm.accepted) void'(env.strat_send(STRAT_CANCEL, s.index));
+  end
+  spec_wait_idle();
+
+  // Reopen the window, which lets the order and any FIN go
+  s.peer_window = 16'hFFFF;
+  env.peer_send_ack(s);
+  if (closing) spec_random_reopen(s, others);
+endtask
+
+// ARM while an order packet of the session is still being written
+task automatic spec_random_ingress(toe_session s, int unsigned index);
+  yl_strat_request arm;
+  int unsigned gaps;
+  int unsigned length;
+  int unsigned distance;
+  longint start;
+
+  // Draw a packet of at least half the MSS
+  length = $urandom_range(s.eff_mss, s.eff_mss / 2);
+  if (!env.order_fits(s, length)) return;
+
+  // Slow the order path so that the packet spans many cycles
+  gaps = env.orders.gap_percent;
+  env.orders.gap_percent = 90;
+  env.queue_order(s.index, length);
+  start = now_cycle();
+  while (!s.ingress_open && now_cycle() - start < 5000) @(posedge env.misc.clk);
+  env.wait_cycles($urandom_range(12, 1));
+  spec_arm(s, index, arm);
+  start = now_cycle();
+  while (s.queued_bytes != 0 && now_cycle() - start < 20000) @(posedge env.misc.clk);
+  env.orders.gap_percent = gaps;
+  if (arm.accepted) void'(env.strat_send(STRAT_CANCEL, s.index));
+  spec_wait_idle();
+
+  // Another ARM a few cycles after the packet's last beat, which must no longer count it
+  distance = now_cycle() + 1 - s.ingress_last;
+  if (distance < 5) distance = $urandom_range(5, distance);
+  arm = env.strat_send(STRAT_ARM, s.index, index, 0, 0, s.ingress_last + distance);
+  env.strat_wait(arm);
+  env.hit($sformatf("spec random ARM %0d cycles after the last beat of an order packet", distance));
+  if (env.trace)
+    env.note($sformatf("ARM %0d cycles after the last beat (cycle %0d) of session %0d answered %s", distance,
+                       s.ingress_last, s.index, arm.accepted ? "accepted" : refuse_name(arm.reason)));
+  if (arm.accepted) void'(env.strat_send(STRAT_CANCEL, s.index));
+  spec_wait_idle();
+endtask
+
+// Record ring filled while the peer holds its ACKs, then three duplicate ACKs and an ARM while the head
+// segment is resent
+task automatic spec_random_held(toe_session s, int unsigned index);
+  yl_strat_request arm;
+  yl_rx_item item;
+  longint fcs;
+  longint start;
+
+  // Hold every ACK of the peer
+  s.ack_policy = ACK_HELD;
+  s.peer_silent = 1;
+
+  // Fill the ring, the head segment a full MSS so that its resend takes a while
+  for (int i = 0; i < NUM_RECORDS; i++) env.queue_order(s.index, (i == 0) ? s.eff_mss : $urandom_range(8, 1));
+  start = now_cycle();
+  while (s.queued_bytes != 0 && now_cycle() - start < 5000) @(posedge env.misc.clk);
+  while (s.next_unsent != s.segments.size() && now_cycle() - start < 5000) @(posedge env.misc.clk);
+  env.wait_cycles(30);
+  spec_arm(s, index, arm);
+  if (arm.accepted) void'(env.strat_send(STRAT_CANCEL, s.index));
+  spec_wait_idle();
+
+  // Three duplicate ACKs start a resend of the head segment
+  for (int i = 0; i < 3; i++) item = env.send_frame(env.peer_frame(s, TCP_ACK, s.peer_snd_nxt, s.snd_una), s.index);
+  while (item.start_cycle < 0) @(posedge env.misc.clk);
+  fcs = spec_fcs_cycle(item);
+  arm = env.strat_send(STRAT_ARM, s.index, index, 0, 0, fcs + $urandom_range(12, 4));
+  env.strat_wait(arm);
+  if (arm.accepted) void'(env.strat_send(STRAT_CANCEL, s.index));
+  spec_wait_idle();
+
+  // Release the ACKs and let the ring drain before the next ARM, because the ROOM seen by an arm check
+  // frees one record every 5 cycles after the ACK
+  s.ack_policy = ACK_AT_ONCE;
+  s.peer_silent = 0;
+  s.ack_due = now_cycle();
+  begin
+    bit settled;
+    spec_random_settle(s, settled);
+  end
+  env.wait_cycles(5 * NUM_RECORDS + 40);
+endtask
+
+// Table of the required cases, failing the test on any never reached
+function void spec_random_report();
+  string names[$];
+  string unique_names[$];
+  for (int setup = 1; setup <= SPEC_SETUP_HELD; setup++) spec_setup_cases(spec_setup_e'(setup), names);
+  for (int upset = 1; upset <= SPEC_UPSET_ABORT_AT_COMMIT; upset++) spec_upset_cases(spec_upset_e'(upset), names);
+  spec_plain_cases(names);
+  foreach (names[i]) if (!(names[i] inside {unique_names})) unique_names.push_back(names[i]);
+  $display("%-75s %s", "required case", "reached");
+  foreach (unique_names[i]) begin
+    int unsigned count;
+    count = env.cover_hits.exists(unique_names[i]) ? env.cover_hits[unique_names[i]] : 0;
+    $display("  %-73s %0d", unique_names[i], count);
+    if (count == 0) env.error($sformatf("required case never reached: %s", unique_names[i]));
+  end
 endfunction
 
 // Random orders, peer data and speculative frames with random binds, commits and cancels
@@ -1278,7 +1695,7 @@ task automatic spec_random();
   spec_write_templates(NUM_TEMPLATES - 2);
   spec_random_background(others);
 
-  for (int round = 0; round < 200; round++) begin
+  for (int round = 0; round < SPEC_ROUNDS; round++) begin
     toe_session s;
     yl_strat_request arm;
     int unsigned index;
@@ -1287,29 +1704,65 @@ task automatic spec_random();
     int unsigned commit_kind;
     int unsigned cancel_kind;
     int unsigned bind_kind[NUM_FIELDS];
-    longint schedule[$];
     yl_strat_request plan[$];
+    spec_setup_e setup;
     spec_upset_e upset;
+    string cancel_cases[$];
 
+    if (round != 0 && round % 40 == 0) phase($sformatf("%0d of %0d rounds", round, SPEC_ROUNDS));
     s = env.sessions[picked[0]];
-    upset = spec_pick_upset();
+    setup = spec_pick_setup(round);
+    upset = (setup == SPEC_SETUP_PLAIN) ? spec_pick_upset(round) : SPEC_UPSET_NONE;
 
-    // Keep peer data away from a round that kills the session
-    if (upset inside {SPEC_UPSET_NONE, SPEC_UPSET_ORDER_ARMED}) begin
+    // Keep peer data away from a round that kills the session or needs it quiet
+    if (setup == SPEC_SETUP_PLAIN && upset inside {SPEC_UPSET_NONE, SPEC_UPSET_ORDER_ARMED}) begin
       if ($urandom_range(9) == 0) peer_data(s, $urandom_range(s.mss, 1));
     end else begin
       bit settled;
       spec_random_settle(s, settled);
-      if (!settled) upset = SPEC_UPSET_NONE;
+      if (!settled) begin
+        setup = SPEC_SETUP_PLAIN;
+        upset = SPEC_UPSET_NONE;
+      end
     end
+    if (setup != SPEC_SETUP_PLAIN) env.note($sformatf("round %0d: %s", round, spec_setup_name(setup)));
     if (upset != SPEC_UPSET_NONE) env.note($sformatf("round %0d: %s", round, spec_upset_name(upset)));
-    if ($urandom_range(7) == 0) begin
+
+    // Rounds that end after their own ARMs
+    index = spec_random_template(s);
+    case (setup)
+      SPEC_SETUP_FIXUP: begin
+        spec_random_fixup(s);
+        continue;
+      end
+      SPEC_SETUP_UNSENT: begin
+        spec_random_unsent(s, index, others);
+        continue;
+      end
+      SPEC_SETUP_INGRESS: begin
+        spec_random_ingress(s, index);
+        continue;
+      end
+      SPEC_SETUP_HELD: begin
+        spec_random_held(s, index);
+        continue;
+      end
+      default: ;
+    endcase
+
+    // Stray request ahead of the ARM, nothing armed or a session never opened
+    if (setup == SPEC_SETUP_PLAIN && $urandom_range(5) == 0) begin
       yl_strat_request stray;
-      stray = env.strat_send($urandom_range(3, 1), s.index, 0, $urandom_range(3), spec_value());
+      if ($urandom_range(3) == 0) stray = env.strat_send(STRAT_ARM, spec_closed_session(picked), index);
+      else stray = env.strat_send($urandom_range(3, 1), s.index, 0, $urandom_range(3), spec_value());
       env.strat_wait(stray);
     end
-    index = $urandom_range(NUM_TEMPLATES - 1);
-    spec_arm(s, index, arm);
+    if (setup == SPEC_SETUP_WINDOW) begin
+      spec_random_window(s, index, arm);
+    end else begin
+      index = $urandom_range(NUM_TEMPLATES - 1);
+      spec_arm(s, index, arm);
+    end
     if (!arm.accepted) begin
       env.wait_cycles($urandom_range(200, 20));
       continue;
@@ -1335,23 +1788,44 @@ task automatic spec_random();
       end
     end
 
-    // Bind kinds: below 4 early and again at the deadline, 4 to 9 early only, 10 to 14 at the deadline,
-    // 15 one cycle late and 16 or more never. Commit kind 0 never commits, and the cancel kind picks the cycle.
+    // Bind kinds: below 4 early and again at the deadline, 4 to 9 early only, 10 to 13 at the deadline,
+    // 14 early and again one cycle late, 15 one cycle late only, 16 or more never. Commit kind 0 never
+    // commits, and the cancel kind picks the cycle.
     commit_kind = $urandom_range(9);
     cancel_kind = $urandom_range(11);
+    cancel_cases.delete();
+    spec_plain_cases(cancel_cases);
+    cancel_cases = cancel_cases[7:10];
+    if (round >= SPEC_STEER_ROUND && spec_unreached(cancel_cases) && $urandom_range(1)) begin
+      commit_kind = $urandom_range(9, 1);
+      cancel_kind = $urandom_range(3, 2);
+    end
 
     // Frames meant to meet a kill on the wire bind early, commit and are never cancelled
-    if (upset inside {SPEC_UPSET_RST_ON_WIRE, SPEC_UPSET_RST_AT_COMMIT}) begin
+    if (upset inside {SPEC_UPSET_RST_ON_WIRE, SPEC_UPSET_RST_AT_COMMIT, SPEC_UPSET_ABORT_ON_WIRE,
+                      SPEC_UPSET_ABORT_AT_COMMIT}) begin
       commit_kind = $urandom_range(9, 1);
       cancel_kind = $urandom_range(11, 7);
     end
     spec_edge(at);
     at++;
+
+    // Second ARM while this one holds the port
+    if ($urandom_range(7) == 0 ||
+        round >= SPEC_STEER_ROUND && !env.cover_hits.exists("spec arm refused REFUSE_SPEC_BUSY")) begin
+      void'(env.strat_send(STRAT_ARM, picked[$urandom_range(picked.size() - 1)], spec_random_template(s), 0, 0,
+                           at));
+      at++;
+    end
     for (int f = 0; f < NUM_FIELDS; f++) begin
       bind_kind[f] = $urandom_range(19);
-      if (upset inside {SPEC_UPSET_RST_ON_WIRE, SPEC_UPSET_RST_AT_COMMIT})
+      if (round >= SPEC_STEER_ROUND && !env.cover_hits.exists("spec STRAT_BIND refused REFUSE_TOO_LATE") &&
+          $urandom_range(2) == 0)
+        bind_kind[f] = 14;
+      if (upset inside {SPEC_UPSET_RST_ON_WIRE, SPEC_UPSET_RST_AT_COMMIT, SPEC_UPSET_ABORT_ON_WIRE,
+                        SPEC_UPSET_ABORT_AT_COMMIT})
         bind_kind[f] = $urandom_range(9, 4);
-      if (!env.templates[index].used[f] || bind_kind[f] >= 10) continue;
+      if (!env.templates[index].used[f] || bind_kind[f] >= 10 && bind_kind[f] != 14) continue;
       void'(env.strat_send(STRAT_BIND, s.index, 0, f, spec_value(), at));
       at++;
     end
@@ -1374,19 +1848,31 @@ task automatic spec_random();
       continue;
     end
 
-    // Peer RST landing on the frame, sent about 10 cycles ahead of the target
-    if (upset inside {SPEC_UPSET_RST_ON_WIRE, SPEC_UPSET_RST_AT_COMMIT}) begin
+    // Peer RST or ABORT landing on the frame, sent about 10 or 6 cycles ahead of the target
+    if (upset inside {SPEC_UPSET_RST_ON_WIRE, SPEC_UPSET_RST_AT_COMMIT, SPEC_UPSET_ABORT_ON_WIRE,
+                      SPEC_UPSET_ABORT_AT_COMMIT}) begin
       longint target;
       longint span;
+      int unsigned aborted;
+      bit abort;
+      bit on_lane;
+      abort = upset inside {SPEC_UPSET_ABORT_ON_WIRE, SPEC_UPSET_ABORT_AT_COMMIT};
       span = env.lane_spec.last_word_cycle - env.lane_spec.start_cycle;
-      if (upset == SPEC_UPSET_RST_AT_COMMIT) target = env.lane_spec.last_word_cycle + $urandom_range(8) - 4;
+      if (upset inside {SPEC_UPSET_RST_AT_COMMIT, SPEC_UPSET_ABORT_AT_COMMIT})
+        target = env.lane_spec.last_word_cycle + $urandom_range(8) - 4;
       else target = env.lane_spec.start_cycle + 1 + $urandom_range(span > 6 ? span - 6 : 0);
-      while (now_cycle() + 10 < target) @(posedge env.misc.clk);
+      while (now_cycle() + (abort ? 6 : 10) < target) @(posedge env.misc.clk);
 
       // Count the case only when the frame is still on the lane
-      if (env.lane_spec != null) env.hit(spec_upset_name(upset));
-      spec_peer_rst(s);
+      on_lane = env.lane_spec != null;
+      if (on_lane) env.hit(spec_upset_name(upset));
+      aborted = s.spec_aborted;
+      if (abort) env.abort_session(s);
+      else spec_peer_rst(s);
       spec_wait_idle();
+      if (abort && on_lane)
+        env.hit((s.spec_aborted != aborted) ? "spec random ABORT meets the frame, frame aborted" :
+                                              "spec random ABORT meets the frame, frame completed");
       spec_random_reopen(s, others);
       continue;
     end
@@ -1401,7 +1887,7 @@ task automatic spec_random();
       request = new();
       request.op = STRAT_BIND;
       request.field = f;
-      request.at = when[f] + ((bind_kind[f] == 15) ? 1 : 0);
+      request.at = when[f] + ((bind_kind[f] >= 14) ? 1 : 0);
       plan.push_back(request);
     end
     if (cancel_kind >= 2 && cancel_kind <= 6) begin
@@ -1426,12 +1912,11 @@ task automatic spec_random();
       at = when_at + 1;
     end
     spec_wait_idle();
-    if (round % 50 == 49) phase($sformatf("%0d of 200 rounds", round + 1));
   end
   spec_random_stop = 1;
   env.wait_quiet();
   spec_summary();
-  spec_random_required();
+  spec_random_report();
   check_registers(picked);
   env.close_counters(counters);
 endtask
