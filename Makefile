@@ -6,7 +6,7 @@ TOP := yl_toe
 FILELIST := rtl/yl_toe.f
 BUILD := build
 
-.PHONY: all lint test elab coverage formal mutants mutant-proofs model synth pnr clean unit_place
+.PHONY: all lint test elab coverage formal mutants mutant-proofs model synth pnr gate clean unit_place
 
 all: lint elab test
 
@@ -87,7 +87,7 @@ synth:
 UNIT ?= yl_rx_parse
 UNIT_WORK ?= /tmp/yl_unit/$(UNIT)
 UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/unit/$(UNIT).mk WORK_HOME=$(UNIT_WORK) NUM_CORES=3
+  DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk UNIT=$(UNIT) WORK_HOME=$(UNIT_WORK) NUM_CORES=3
 
 unit_place:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow folder"; exit 1; }
@@ -95,3 +95,28 @@ unit_place:
 	TMPDIR=/tmp $(UNIT_FLOW) $(UNIT_WORK)/results/asap7/$(UNIT)/base/3_3_place_gp.odb
 	set -o pipefail; TMPDIR=/tmp $(UNIT_FLOW) RUN_SCRIPT=$(CURDIR)/syn/unit/place_timing.tcl \
 	  RUN_LOG_NAME_STEM=place_timing run | tee $(UNIT_WORK)/place_timing.log
+
+# Route units one by one and check the routed figures, then simulate the routed
+# transmit MAC and the synthesized top in Icarus
+PNR_UNITS ?= yl_mac_tx yl_mac_rx yl_tx_sched yl_host_events yl_spec_late
+PNR_WORK ?= /tmp/yl_pnr
+PNR_CORES ?= 3
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow folder"; exit 1; }
+	status=0; \
+	python3 scripts/pnr_units.py --work $(PNR_WORK) --cores $(PNR_CORES) $(PNR_UNITS) || status=1; \
+	$(MAKE) --no-print-directory gate || status=1; \
+	exit $$status
+
+# Simulate the routed transmit MAC and the synthesized top from an unknown state
+GATE_WORK ?= /tmp/yl_gate
+
+gate:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow folder"; exit 1; }
+	status=0; \
+	python3 scripts/gate_check.py yl_mac_tx \
+	  $(PNR_WORK)/yl_mac_tx/results/asap7/yl_mac_tx/base/6_final.v --work $(GATE_WORK) || status=1; \
+	python3 scripts/gate_check.py yl_toe \
+	  $(CURDIR)/$(BUILD)/syn/results/asap7/yl_toe/base/1_2_yosys.v --work $(GATE_WORK) || status=1; \
+	exit $$status
