@@ -62,7 +62,8 @@ README.
        reopens a zero window.
      - hang
      - The window is updated whenever ``snd_una <= ack <= snd_nxt``.
-     - ``unit/tcp_state`` probe_dr6, ``top/zero_window_probe_reopens``
+     - ``unit/tcp_state`` probe_dr6, ``top/zero_window_probe_reopens``,
+       ``top/probe_answer_at_snd_una``, ``top/peer_lossy_a`` to ``_c``
    * - DR-7
      - An abort or retry limit while a frame is armed leaves it armed, so a
        later commit sends an order in a closed session.
@@ -70,14 +71,16 @@ README.
      - Every exit from ESTABLISHED disarms or aborts the frame, and a commit
        is refused unless the session is ESTABLISHED in the commit cycle.
      - ``top/kill_with_armed_frame``, ``top/rst_mid_speculation``,
-       ``unit/spec`` disarm, ``unit/tcp_state`` kills and abort
+       ``top/retry_limit_while_armed``, ``top/retry_limit_committed_waiting``,
+       ``top/retry_limit_on_wire``, ``unit/spec`` disarm, ``unit/tcp_state``
+       kills and abort
    * - DR-8
      - A write ending within a line of the free-space limit writes its last
        partial line whole over unacknowledged bytes.
      - invariant broken
      - Free space is counted from a line boundary. The rule is tightened by
        case R-1 below.
-     - ``unit/rtx`` partial_ack and random
+     - ``unit/rtx`` partial_ack and random, ``top/room_limit_partial_ack``
    * - DR-9
      - A cancel of a committed frame waiting behind another session's frame
        aborted the frame on the wire instead.
@@ -92,14 +95,15 @@ README.
      - OPEN is accepted only in CLOSED with nothing armed, in flight or open
        at ingress, and reaches every owner of the session's state in one
        cycle.
-     - ``unit/rtx`` open, ``unit/host`` registers, ``top/reopen_after_time_wait``
+     - ``unit/rtx`` open, ``unit/host`` registers, ``top/reopen_after_time_wait``,
+       ``top/reopen_after_retry_limit``
    * - DR-11
      - With the event consumer stalled, two different histories leave the same
        pending bits.
      - requirement missed
      - Codes drain in life-cycle order and OPEN is refused while CLOSED or
        RESET is undrained.
-     - ``unit/host`` events and registers
+     - ``unit/host`` events and registers, ``top/event_stall_many_sessions``
    * - DR-12
      - On a busy port the armed /S/ can land later than the longest frame plus
        3 by the old measure.

@@ -87,7 +87,8 @@ Ports
    * - ``tick_i``
      - in
      - 1
-     - timer tick, high for one cycle per tick
+     - timer tick, high for one cycle per tick. A timer expires in a cycle in
+       which ``tick_i`` is high
    * - ``xgmii_rxd_i``, ``xgmii_rxc_i``
      - in
      - 64, 8
@@ -236,6 +237,11 @@ Every frame is an IPv4 TCP segment built from the session's registers:
      - ``snd_nxt``
      - ``rcv_nxt``
      - none
+   * - RST answer in SYN_SENT
+     - RST
+     - ACK value of the segment answered
+     - 0
+     - none
 
 25GMII receive
 --------------
@@ -306,27 +312,64 @@ field, and the last accepted value before the field's word leaves is sent.
 Arm checks
 ~~~~~~~~~~
 
-An ARM is refused with the first reason that applies, in this order:
-``REFUSE_SPEC_BUSY`` (another speculative frame is armed or on the wire),
-``REFUSE_NOT_ESTAB``, ``REFUSE_CLOSE_PEND``, ``REFUSE_INGRESS_OPEN`` (the first beat
-of an order packet of the session is taken in the ARM's request cycle, or an
-earlier packet of the session was admitted and has not reached its last beat,
-while a packet that is being dropped no longer counts after its first beat), ``REFUSE_UNSENT`` (committed bytes
-not yet sent), ``REFUSE_RETRANSMIT``, ``REFUSE_TEMPLATE`` (template invalid or
-longer than the effective MSS), ``REFUSE_WINDOW`` (``snd_una + snd_wnd -
-snd_nxt`` is below the template length), ``REFUSE_ROOM`` (the session's free
-buffer space, as in its ROOM register, is below the template length, or its
-record ring is full). A retransmission is in progress from the RTO expiry or
-third duplicate ACK that starts it until its last segment has been sent. A
-packet whose last beat is taken in the check cycle may give
-``REFUSE_INGRESS_OPEN`` or ``REFUSE_UNSENT``. A refused ARM also raises an
-ARM_REFUSED event with the reason.
+An ARM is refused with the first reason in the table that applies, and a
+refused ARM also raises an ARM_REFUSED event with that reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 28 64
+
+   * - Order
+     - Reason
+     - Condition
+   * - 1
+     - ``REFUSE_SPEC_BUSY``
+     - another speculative frame is armed or on the wire
+   * - 2
+     - ``REFUSE_NOT_ESTAB``
+     - the session is not ESTABLISHED
+   * - 3
+     - ``REFUSE_CLOSE_PEND``
+     - a CLOSE of the session is pending
+   * - 4
+     - ``REFUSE_INGRESS_OPEN``
+     - the first beat of an order packet of the session is taken in the
+       ARM's request cycle, or an earlier packet of the session was admitted
+       and has not reached its last beat. A packet that is being dropped no
+       longer counts after its first beat
+   * - 5
+     - ``REFUSE_UNSENT``
+     - committed bytes of the session are not yet sent
+   * - 6
+     - ``REFUSE_RETRANSMIT``
+     - a retransmission of the session is in progress, from the RTO expiry
+       or third duplicate ACK that starts it until its last segment has been
+       sent
+   * - 7
+     - ``REFUSE_TEMPLATE``
+     - the template is invalid or longer than the effective MSS
+   * - 8
+     - ``REFUSE_WINDOW``
+     - ``snd_una + snd_wnd - snd_nxt`` is below the template length
+   * - 9
+     - ``REFUSE_ROOM``
+     - the session's free buffer space, as in its ROOM register, is below
+       the template length, or its record ring is full
+
+A packet stays open for the check until its commit is in the session state,
+so that an ARM always sees it as open or as unsent. With the last beat taken
+on ``s_order_t*`` in cycle ``L``, an ARM whose check cycle is ``L + 5`` or
+earlier is refused with ``REFUSE_INGRESS_OPEN``. From check cycle ``L + 6``
+on it is refused with ``REFUSE_UNSENT`` until the packet has been sent, unless
+the retransmit buffer held beats of the packet back (it does so only while its
+line write queue is full), which moves the boundary later by the cycles held
+and may give ``REFUSE_INGRESS_OPEN`` there too.
 
 The checks read the session's state in one cycle, the check cycle, which is
 the cycle after the ARM's request cycle. An ACK or window update whose last
 FCS byte is on ``xgmii_rxd_i`` in cycle ``c`` is seen by an ARM whose check
 cycle is ``c + 5`` or later, and never by one whose check cycle is ``c + 3``
-or earlier.
+or earlier. With the check cycle in ``c + 4`` the order is free.
 
 Reservation and start
 ~~~~~~~~~~~~~~~~~~~~~
@@ -364,10 +407,10 @@ byte. Either representation of zero in the fixup gives a frame that verifies,
 and the TCP checksum field is 0x0000, never 0xFFFF, when the checksum
 computes to zero.
 
-A BIND in cycle ``t`` puts its bytes on the transmit lane in cycle ``t + 2``
-when their word is on the lane in that cycle or earlier would be, and
-otherwise with their word. The fixup word follows the same rule, so a field
-and the fixup in one word both reach the lane two cycles after the BIND.
+The bytes of a BIND accepted in cycle ``t`` go out in their own word, which
+is on the transmit lane in cycle ``t + 2`` or later. The fixup word follows
+the same rule, so a field and the fixup in one word reach the lane in the
+same cycle.
 
 Every used field must be bound before its first byte is two cycles from the
 lane. A frame whose used field is still unbound at that point is ended with
@@ -433,7 +476,9 @@ session is armed or on the wire, and the session's bank and record ring have
 room for a full effective MSS. Otherwise, or when it is longer than the
 effective MSS or breaks the ``tkeep`` rule, it is drained at full rate and
 dropped whole, counted by reason and reported by an ORDER_DROPPED event whose
-reason bit is the ``order_drop_e`` value. ``s_order_tready_o`` never depends
+reason bit is the ``order_drop_e`` value. :doc:`registers` lists the reasons,
+which one is counted when several apply, and when a packet that breaks a rule
+after its first beat is reported. ``s_order_tready_o`` never depends
 on the condition of one session, so one session cannot block the others. A
 taken packet becomes one TCP segment, committed at its last beat. Packets
 that are taken are also accepted at one beat a cycle, whatever the order of
@@ -447,17 +492,18 @@ Received payload
 realigned to lane 0, in arrival order, with ``tdest`` the session. ``tkeep``
 is all ones on every beat but the last. ``tuser`` is meaningful on the last
 beat only. It is high when the segment was accepted in order with every check
-good, and low when the segment must be discarded (bad FCS, bad checksum,
-out of order, partly old, or not acceptable in the session's state). A segment
+good, and low when the segment must be discarded (bad FCS, bad checksum, out
+of order, partly old, or not acceptable in the session's state). A segment
 delivered with ``tuser`` high has been acknowledged or will be by the next ACK
-sent. A receive frame ends at its /T/ or at the first other control
-character after its start, such as an /E/, which also marks it bad. The last
-beat of its segment is presented no earlier than the cycle after that end, so
-a frame cut by /E/ in its payload ends its segment, with ``tuser`` low, before
-the bytes that follow the /E/ on the lane. The FIFO holds 2048 bytes of payload in at most 32 segments, not
-counting the beat held on ``m_rx_t*``. A segment that does not fit when its
-header arrives is left out whole, is never acknowledged and is sent again by
-the peer.
+sent. A receive frame ends at its /T/ or at the first other control character
+after its start, such as an /E/, which also marks it bad. The last beat of its
+segment is presented no earlier than the cycle after that end, so a frame cut
+by /E/ in its payload ends its segment, with ``tuser`` low, before the bytes
+that follow the /E/ on the lane. The FIFO holds 2048 bytes of payload in at
+most 32 segments, not counting up to three beats in its read pipeline, one of
+which is the beat on ``m_rx_t*``. A segment that does not fit when its header
+arrives is left out whole, is never acknowledged and is sent again by the
+peer.
 
 Event queue
 -----------
@@ -594,6 +640,23 @@ Requests that meet
      - the OPEN is refused with SLVERR
    * - an ACK and a timer expiry of the same session
      - the ACK is applied first, the expiry sees its result
+   * - ARM and an ACK or window update of the same session
+     - the ARM sees the update as `Arm checks`_ gives
+   * - ARM and an RTO expiry of the same session that starts a
+       retransmission, with ``tick_i`` high in cycle ``n``
+     - an ARM taken in cycle ``n`` or later is refused with
+       REFUSE_RETRANSMIT until the retransmission ends, and one taken in
+       ``n - 1`` or earlier is decided without it
+   * - an RTO expiry of a session, with ``tick_i`` high in cycle ``n``, and
+       the commit point ``p`` of the session's speculative frame
+     - with ``n <= p`` the go-back resends only the segments sent before the
+       frame, and the next expiry resends the frame if it is still
+       unacknowledged. With ``n >= p + 1`` the go-back resends the frame as
+       well. A go-back that waits behind the go-back of another session takes
+       the segments outstanding when it starts, so it can include the frame
+       with ``n <= p``
+   * - a register read and a write of the same register
+     - the order is free, as `Register port`_ gives
    * - two events of different units of the same code and session
      - merged into one pending event
 

@@ -66,10 +66,10 @@ Inter-packet gap
 The gap is counted in bytes from /T/ (included) to the next /S/. Because /S/
 is placed in lane 0 only, the gap after a frame is ``12 - n`` or ``20 - n``
 bytes, where ``n`` is the padded frame length without its FCS modulo 8, with
-0 counted as 8. A frame with ``n`` = 8 (/T/ in lane 4) always gets 12. The
-deficit idle count of IEEE 802.3 clause 46 (46.3.1.4) picks between them, with
-its range widened to 0 to 7 to keep the average at 12 bytes with one start
-lane.
+0 counted as 8. A frame with ``n`` = 8 (/T/ in lane 4) always gets 12. A
+deficit idle count between 0 and 7 picks between them, as in the eight-lane
+reconciliation sublayers of IEEE 802.3 (clause 81.3.1.4), so the average gap
+stays at 12 bytes with one start lane.
 
 .. list-table:: Gap choice
    :header-rows: 1
@@ -127,14 +127,26 @@ frame started in cycle ``c`` with last word ``L``, the abort is honored for
 0xFFFFFFFF in lanes 0 to 3) to ``c + 1 + L``. The next start may follow 12
 bytes after the /E/, and the deficit is unchanged.
 
-Outputs
-~~~~~~~
+Ports
+~~~~~
 
 .. list-table::
    :header-rows: 1
 
-   * - Output
+   * - Port
      - Meaning and timing
+   * - ``tx_start_i``
+     - starts a frame, in a cycle after ``start_ok_next_o`` was high
+   * - ``tx_start_spec_i``
+     - with ``tx_start_i``, the frame is the speculative one, which
+       ``abort_i`` can withdraw or abort
+   * - ``tx_word_valid_i``, ``tx_word_i``
+     - frame words from the builder (``data``, ``keep``, ``last``), one a
+       cycle from the ``tx_start_i`` cycle on
+   * - ``late_merge_i``
+     - late bytes (``mask``, ``data``) for the word in M1
+   * - ``abort_i``
+     - withdraws or aborts the speculative frame, see `Abort`_
    * - ``xgmii_txd_o``, ``xgmii_txc_o``
      - M2. /E/ in every lane while ``rst_ni`` is low and in the cycle after its
        release, idle from the next cycle
@@ -209,6 +221,22 @@ The verdict bits are valid on the ``eof`` word only and are zero elsewhere.
        ends the frame there with ``eof`` and ``fcs_bad``, and drops the
        rest. ``error`` then reflects the preamble only
 
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``xgmii_rxd_i``, ``xgmii_rxc_i``
+     - 25GMII receive lane, taken into the input register every cycle
+   * - ``rx_valid_o``
+     - ``rx_word_o`` holds a frame word, one a cycle from ``sof`` to ``eof``
+   * - ``rx_word_o``
+     - ``data`` and ``keep`` realigned to lane 0, ``sof`` and ``eof``, and
+       the verdict bits on the ``eof`` word
+
 Latency
 ~~~~~~~
 
@@ -220,21 +248,21 @@ Verification
 ------------
 
 The unit testbench in ``dv/unit/mac`` drives both MACs and a second
-``yl_mac_rx`` fed from the transmit lane. It draws frames of 1 to 1514
-builder bytes with late merges and aborts (in the start cycle, on the
-preamble, mid-frame, in the last cycle that is honored, one cycle too late,
-and on frames that are not speculative), starts each frame as soon as ``start_ok_next`` allows or after
-a random delay, and resets both MACs in mid-traffic. A table-driven CRC-32,
-written apart from the RTL, checks every FCS. The transmit monitor checks the
-preamble, padding, FCS, /T/, the abort ending, ``tx_end``,
-``spec_on_wire``, and every gap against its own deficit count. A frame
-started in the first cycle allowed must get exactly the gap of that count,
-and within a run of such frames the gaps may fall at most 7 bytes short of
-12 each in total. The receive driver places /S/ in lane 0 or lane 4 with
-random gaps and inserts the faults listed below. Every output word and
-verdict is compared, and the receive latency is measured for every frame
-that is not cut for length. Tests with a ``_v`` suffix repeat a test on
-another random stream (``+variant``).
+``yl_mac_rx`` fed from the transmit lane. It draws frames of 1 to 1514 builder
+bytes with late merges and aborts (in the start cycle, on the preamble,
+mid-frame, in the last cycle that is honored, one cycle too late, and on
+frames that are not speculative), starts each frame as soon as
+``start_ok_next`` allows or after a random delay, and resets both MACs in
+mid-traffic. A table-driven CRC-32, written apart from the RTL, checks every
+FCS. The transmit monitor checks the preamble, padding, FCS, /T/, the abort
+ending, ``tx_end``, ``spec_on_wire``, and every gap against its own deficit
+count. A frame started in the first cycle allowed must get exactly the gap of
+that count, and within a run of such frames the gaps may fall at most 7 bytes
+short of 12 each in total. The receive driver places /S/ in lane 0 or lane 4
+with random gaps and inserts the faults listed below. Every output word and
+verdict is compared, and the receive latency is measured for every frame that
+is not cut for length. Tests with a ``_v`` suffix repeat a test on another
+random stream (``+variant``).
 
 .. list-table:: Tests in ``tests.list``
    :header-rows: 1
@@ -260,6 +288,9 @@ another random stream (``+variant``).
    * - ``reset``
      - both lanes with six resets in mid-traffic and a start in the first
        cycle after each
+
+The figures below are from one run of every test on its fixed seed, in which
+every test passed.
 
 .. list-table:: Measured results
    :header-rows: 1

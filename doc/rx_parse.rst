@@ -192,10 +192,10 @@ Receive events
 Note that ``payload_len`` comes from the headers and not from the bytes that
 were pushed. It equals the number of pushed bytes whenever ``tcp_ok`` and
 ``has_payload`` are set. When ``tcp_ok`` is clear because the frame is shorter
-than its total length, fewer bytes (possibly including FCS bytes) were
-pushed, and ``ip_ok``, ``flags``, ``seq``, ``ack``, ``wnd`` and the option
-fields can hold stale bytes. You should use an event only when ``frame_ok``, ``ip_ok`` and
-``tcp_ok`` are all set. An event with ``has_payload`` set must still be
+than its total length, fewer bytes (possibly including FCS bytes) were pushed,
+and ``ip_ok``, ``flags``, ``seq``, ``ack``, ``wnd`` and the option fields can
+hold stale bytes. You should use an event only when ``frame_ok``, ``ip_ok``
+and ``tcp_ok`` are all set. An event with ``has_payload`` set must still be
 answered with a verdict, as :doc:`units` requires.
 
 The option fields are zero in every event except that of a SYN segment with
@@ -482,8 +482,9 @@ and every taken segment must come out once, whole, in order and with
 Results
 ~~~~~~~
 
-Every test passes with its fixed seed in ``tests.list``. The whole set runs in
-about three minutes on two cores.
+The figures below are from one run of every test on its fixed seed in
+``tests.list``, in which every test passed. The whole set takes about three
+minutes on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -500,18 +501,18 @@ about three minutes on two cores.
    * - ``smoke``
      - 300
      - 300
-     - 27
+     - 29
      - 0
      - 2
-     - 267
-     - 13
+     - 264
+     - 11
    * - ``mix``
      - 10 000
-     - 7802
+     - 7801
      - 1242
      - 37
      - 4
-     - 6283
+     - 6282
      - 370
    * - ``mix_gapless``
      - 10 000
@@ -523,53 +524,51 @@ about three minutes on two cores.
      - 366
    * - ``errors``
      - 10 000
-     - 5257
-     - 1333
-     - 84
+     - 5256
+     - 1336
+     - 83
      - 4
-     - 3684
-     - 199
+     - 3682
+     - 197
    * - ``minsize_b2b``
      - 10 000
-     - 8999
-     - 864
+     - 9001
+     - 863
      - 50
      - 6
-     - 7575
+     - 7581
      - 8
    * - ``syn_busy``
      - 6000
-     - 5402
-     - 2634
-     - 598
+     - 5401
+     - 2633
+     - 599
      - 4
-     - 2227
+     - 2225
      - 146
    * - ``large``
      - 1000
      - 998
-     - 79
+     - 78
      - 2
      - 2
-     - 908
-     - 175
+     - 909
+     - 180
    * - ``reset``
-     - 4094
-     - 3220
-     - 504
+     - 4131
+     - 3250
+     - 509
      - 18
      - 4
-     - 2626
-     - 141
+     - 2650
+     - 139
 
-
-The longest SYN event seen came 44 cycles after its ``eof``, with an option
-area of 40 NOPs. Every event without SYN options and with nothing queued came
-in ``c + 1``, with its header in ``h + 1``. In the ``mix`` test 461 of the
-4484 frames that pushed payload had their last beat in ``c + 2``. In
-``egress/room`` every directed case refuses or takes its target as stated
-above, and in ``egress/room_random`` 249 segments are taken and delivered
-whole and 238 are refused for room.
+The longest SYN event seen came 44 cycles after its ``eof``. Every event
+without SYN options and with nothing queued came in ``c + 1``, with its header
+in ``h + 1``. In the ``mix`` test 462 of the 4483 frames that pushed payload
+had their last beat in ``c + 2``. In ``egress/room`` every directed case
+refuses or takes its target as stated above, and in ``egress/room_random``
+218 segments are taken and delivered whole and 254 are refused for room.
 
 The unit alone was synthesized and placed on ASAP7 at 2.353 ns, with the
 same port budget as the top (``make unit_place UNIT=yl_rx_parse``, see

@@ -50,7 +50,10 @@ cycle out of reset.
    * - ``dv/top/tb_toe_env_pkg.sv``
      - environment: peer behaviour, engine model, scoreboards, register helpers
    * - ``dv/top/tb_toe_test_pkg.sv``
-     - the tests
+     - the test class, its helpers and the end-to-end tests
+   * - ``dv/top/tb_toe_*_tests.svh``
+     - the speculative path, review case, retransmission, lossy peer and
+       reset tests, included in the test class
    * - ``dv/top/tb_toe.sv``
      - top module ``tb_toe``: clock, tick every 100 cycles, watchdog, ``yl_toe``
    * - ``dv/scripts/check_pcap.py``, ``dv/top/post_check``
@@ -63,10 +66,59 @@ so a unit testbench can reuse them by listing ``dv/common/yl_tb_if.sv`` and
 Running the tests
 -----------------
 
-You run the top-level tests with the project runner::
+Every testbench is a folder under ``dv`` with a ``files.f``, a ``top`` file
+naming its top module and a ``tests.list`` with one test a line. ``make test``
+builds each of them and runs every row of every ``tests.list`` on its fixed
+seed, and ``make coverage`` runs the same rows again with coverage (see `Code
+coverage`_). Tests that are known to fail are listed in
+``dv/known_failures.txt``, and the README gives the results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Testbench
+     - Design under test
+     - Tests
+   * - ``dv/top``
+     - ``yl_toe``
+     - `Top-level tests`_
+   * - ``dv/unit/mac``
+     - ``yl_mac_tx``, ``yl_mac_rx``
+     - `MAC testbench`_
+   * - ``dv/unit/rx_parse``
+     - ``yl_rx_parse``
+     - `Receive parser testbenches`_
+   * - ``dv/unit/rx_parse/egress``
+     - ``yl_rx_parse`` with ``yl_host_egress``
+     - `Receive parser testbenches`_
+   * - ``dv/unit/tcp_state``
+     - ``yl_tcp_state``
+     - `Session state testbench`_
+   * - ``dv/unit/rtx``
+     - ``yl_rtx``
+     - `Retransmit buffer testbench`_
+   * - ``dv/unit/spec``
+     - ``yl_spec_tx``
+     - `Frame builder testbench`_
+   * - ``dv/unit/tx``
+     - ``yl_tx_sched``, ``yl_spec_tx``, ``yl_mac_tx``
+     - `Transmit path testbenches`_
+   * - ``dv/unit/tx/sched``
+     - ``yl_tx_sched``, ``yl_spec_build``, ``yl_mac_tx``
+     - `Transmit path testbenches`_
+   * - ``dv/unit/host``
+     - ``yl_host``
+     - `Host testbench`_
+   * - ``dv/unit/regs``
+     - ``yl_reg_pkg`` and the register header
+     - `Register header check`_
+
+You run one testbench, or one test of it, with the project runner::
 
    python3 dv/run_tests.py top
    python3 dv/run_tests.py top --test ack_latency --seed 7
+   python3 dv/run_tests.py unit/rtx --build-dir /tmp/sim --jobs 2
 
 A single test can also be run by hand from the repository root after a build:
 
@@ -79,7 +131,7 @@ A single test can also be run by hand from the repository root after a build:
    * - ``+test=<name>``
      - test to run (default ``e2e_basic``)
    * - ``+seed=<n>``, ``+seed_offset=<n>``
-     - seed of every random draw; the offset is added so that one
+     - seed of every random draw. The offset is added, so that one
        ``tests.list`` can hold several seeds of one test
    * - ``+outdir=<dir>``
      - folder for ``tx.pcap``, ``rx.pcap`` and ``rx_faults.txt``
@@ -101,9 +153,9 @@ Stimulus
 The receive driver appends the FCS with its own CRC-32, places /S/ in lane 0
 or lane 4 and keeps the gap at the clause 46 minimum (a deficit idle count
 between 0 and 3 on a 4-lane grid), plus a random number of idle groups when a
-test asks for them. The transmit side uses the wider eight-lane rule
-described under the scoreboards. It can corrupt the FCS, put /E/ in a given byte, leave a
-short frame unpadded, or spoil the IPv4 or TCP checksum.
+test asks for them. The transmit side uses the wider eight-lane rule described
+under the scoreboards. It can corrupt the FCS, put /E/ in a given byte, leave
+a short frame unpadded, or spoil the IPv4 or TCP checksum.
 
 The peer answers the SYN with a SYN-ACK carrying MSS and window-scale
 options. Its ISN is random with bit 31 set in half of the openings, or fixed
@@ -111,12 +163,13 @@ by a test. It acknowledges in-order data at once, after a random delay, every
 second segment (stretched), or not at all until released. It sends payload
 from a per-session queue and closes either before or after the engine. To
 avoid egress overflow, it keeps the payload sent but not yet seen on
-``m_rx`` under 1400 bytes, except in ``rx_b2b``, where the sink never stalls.
+``m_rx`` under 1400 bytes, except in ``rx_b2b``, where the sink never stalls,
+and in the ``egress_room_stall`` tests, which run out of room on purpose.
 
 Orders are drawn with random lengths up to the effective MSS. They are queued
 only when the model's bank space, less the orders still queued, leaves at
-least one effective MSS, so that only ``order_drops`` and
-``order_path_never_blocked`` meet the admission limits.
+least one effective MSS, so that orders are dropped only in the tests that
+aim at the admission limits.
 
 Reference model
 ---------------
@@ -170,7 +223,7 @@ Scoreboards
        window and effective MSS limits
    * - ``m_rx``
      - session, bytes, order and ``tkeep`` of every segment, ``tuser`` good
-       exactly for in-order accepted segments; a frame that fails a check may
+       exactly for in-order accepted segments. A frame that fails a check may
        push nothing or push a segment that ends with ``tuser`` low
    * - events
      - code, session, reason (the OR of merged reasons), count, order within a
@@ -187,8 +240,12 @@ Scoreboards
      - a dropped packet is drained with ``tready`` high from its second beat
        to its last
 
-Tests
------
+Top-level tests
+---------------
+
+Every test below is a row of ``dv/top/tests.list`` of the same name. The
+rows ``e2e_random_a`` to ``_c`` and ``spec_random_a`` to ``_c`` run one test
+each on three seeds (``+seed_offset``).
 
 .. list-table::
    :header-rows: 1
@@ -203,7 +260,7 @@ Tests
        its ACK back, three peer segments on ``m_rx`` with ``tuser`` high,
        their ACK, CLOSE through TIME_WAIT
      - frame and segment counts
-   * - ``e2e_random`` (3 seeds)
+   * - ``e2e_random_a``, ``e2e_random_b``, ``e2e_random_c``
      - 4 to 8 sessions, 300 random steps of orders, peer data and strategy
        requests, backpressure on every stream, random ACK policies, MSS and
        shifts, then closing from either side
@@ -291,12 +348,35 @@ test named after the behaviour it checks:
      - ``ack_covers_data_during_send``
    * - a window probe answer with ACK equal to ``snd_una`` (DR-6)
      - ``zero_window_probe_reopens``
+   * - free space counted from the line of ``snd_una`` (DR-8)
+     - ``room_limit_partial_ack``
    * - state of a previous connection after reopening (DR-10)
-     - ``reopen_after_time_wait``
+     - ``reopen_after_time_wait``, ``reopen_after_retry_limit``
+   * - events of a reopened session drained out of order (DR-11)
+     - ``event_stall_many_sessions``
    * - ACK target measured at the scheduler register (DR-15)
      - ``ack_latency``
    * - ``ack_sent`` with a peer ISN above 2^31
      - ``peer_isn_high_single_ack``
+
+The corner cases named in the requirements are reached by these tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Corner case
+     - Tests
+   * - a cancel in the cycle of the last payload word
+     - ``cancel_window``, ``spec_random``
+   * - an RTO while the session's speculative frame is on the wire
+     - ``rto_during_speculation``
+   * - a zero window opening during an arm
+     - ``zero_window_during_arm``, ``spec_random``
+   * - sequence wrap at 2^32
+     - ``sequence_wrap``, ``sequence_wrap_edges``
+   * - an RST received in mid-speculation
+     - ``rst_mid_speculation``, ``spec_random``
 
 Speculative path tests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -347,12 +427,16 @@ Speculative path tests
    * - ``ack_beyond_spec_frame``
      - an ACK covering a frame before its commit point is refused
        (invariant 4), and the frame's bytes are what a retransmission sends
-   * - ``spec_random`` (2 seeds)
-     - orders, peer data and speculative frames with random binds, commits
-       and cancels, and after some ARMs a peer RST (armed, on the wire, near
-       the commit point), an ABORT or CLOSE while armed, or an order for the
-       armed session. It counts how often each case is reached and fails when
-       one is never reached
+   * - ``spec_random_a``, ``spec_random_b``, ``spec_random_c``
+     - 120 rounds of orders, peer data and speculative frames with random
+       binds, commits and cancels. A round may first set up a zero window
+       that reopens around the ARM's check cycle, a template whose fixup or
+       TCP checksum comes to zero, an order held by a zero window, an ARM
+       during an order packet, or a full record ring followed by three
+       duplicate ACKs. After the ARM it may send a peer RST or an ABORT (while
+       armed, on the wire, or at the commit point), a CLOSE while armed, or an
+       order for the armed session. The test prints how often each required
+       case was reached and fails when one never was
 
 Review case tests
 ~~~~~~~~~~~~~~~~~
@@ -363,11 +447,12 @@ Review case tests
 
    * - Test
      - What it checks
-   * - ``egress_room_stall_header``, ``_payload``, ``_last``
+   * - ``egress_room_stall_header``, ``egress_room_stall_payload``,
+       ``egress_room_stall_last``
      - the consumer stalled so that room runs out before a segment's header,
        between its header and payload, and on its last word. No ACK ever
        covers a byte not delivered with ``tuser`` high
-   * - ``rst_after_kill_rto_same_cycle``, ``_apart``
+   * - ``rst_after_kill_rto_same_cycle``, ``rst_after_kill_rto_apart``
      - an RTO expiry and a kill (ABORT or peer RST) swept around each other,
        nothing of the session after its RST
    * - ``syn_sent_bad_ack_rst``
@@ -380,11 +465,175 @@ Review case tests
      - no window probe after a window update that came before the expiry
    * - ``open_refused_rst_pending``
      - OPEN refused while the session's RST waits to be sent
-   * - ``order_throughput_same_session``, ``_alternating``
+   * - ``order_throughput_same_session``,
+       ``order_throughput_alternating``
      - order packets at one beat a cycle
+   * - ``probe_after_window_refusal``
+     - an ARM refused with REFUSE_WINDOW on an open window starts probes,
+       which go on while the peer answers with the same window and stop
+       when it changes, and the ARM is then taken
+
+Retransmission and timer tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``rto_during_speculation``
+     - the RTO expiry tick placed from 34 cycles before to 24 cycles after the
+       last payload word of a speculative frame. The first go-back resends the
+       frame exactly when the tick comes after its commit point, and the second
+       expiry resends the head segment and the frame once each. The offsets
+       and verdicts are printed
+   * - ``sequence_wrap_edges``
+     - a session opened just below 2^32: an ACK beyond ``snd_nxt`` across the
+       wrap refused, the peer window edge across the wrap, a go-back and a
+       partial ACK past 2^32, traffic after the wrap
+   * - ``retry_limit_while_armed``
+     - the retry limit reached while a frame is armed, at ``RETRY_LIMIT`` 1,
+       0 and 2 with the reservation held and lapsed: one ``strat_disarm_o``
+       pulse between the last resend and the RST, an RST/ACK at ``rcv_nxt``,
+       and a later COMMIT, BIND and CANCEL refused with REFUSE_NOT_ARMED
+   * - ``reopen_after_retry_limit``
+     - six connections on one session: the retry limit behind an acknowledged
+       segment, a new ISS with the backoff starting again from ``RTO_INIT``,
+       ABORT with the FIN unacknowledged, CLOSE through TIME_WAIT, and the FIN
+       resent up to the retry limit with the data acknowledged and not
+   * - ``probe_answer_at_snd_una``
+     - probes at zero window answered at ``snd_una`` with the same window,
+       the probe intervals, an answer that opens the window, and ACKs at
+       ``snd_una`` that change the window while data is outstanding
+   * - ``room_limit_partial_ack``
+     - an order dropped when the room counted from the line of ``snd_una`` is
+       8 bytes short of an MSS, an order that ends exactly at the free-space
+       limit across the bank wrap, and go-backs that reread every segment
+   * - ``lost_rst_after_abort``
+     - ABORT in CLOSE_WAIT with data outstanding and the RST lost: one RST and
+       RESET, then an OPEN on the same 4-tuple cleared through the peer's
+       challenge ACK, and orders on the new connection
+   * - ``rto_backoff``
+     - ``RTO_INIT`` 2 with ``RTO_MAX`` 6 and 16 and ``RETRY_LIMIT`` 5 and 3:
+       the tick of every expiry against the backoff, one RETRANSMIT with
+       reason bit 0 per expiry, then the RST and RESET
+   * - ``rto_register_change``
+     - ``RTO_INIT`` changed from 30 to 2 ticks and back while the session is
+       open, with the expiry tick of the next segment checked each time
+   * - ``fast_retransmit_once``
+     - six duplicate ACKs resend the head segment once, after the third, with
+       a RETRANSMIT of reason bit 1, and duplicate ACKs with nothing
+       outstanding send nothing
+   * - ``session_window_scale``
+     - eight sessions with their own window-scale settings (off, on with
+       shifts from 0 to 15, a peer without the option): SYN options, the
+       ``MSS`` and ``PEER`` registers, the window field of every frame, the
+       receive window edges, and a segment longer than the unscaled
+       ``RCV_WND`` taken whole
+   * - ``retry_limit_committed_waiting``
+     - the retry limit reached while a committed speculative frame waits
+       behind a frame of another session, at several lead times: the frame
+       is withdrawn unsent, the sequence variables are unchanged, and RESET
+       and ARM_REFUSED are raised (DR-7)
+   * - ``retry_limit_on_wire``
+     - the retry limit reached with the speculative frame on the wire, its
+       /S/ at several offsets before the expiry tick: the frame ends with /E/
+       after the expiry and before its last payload word (DR-7)
+
+Lossy peer tests
+~~~~~~~~~~~~~~~~
+
+``peer_lossy_a``, ``peer_lossy_b`` and ``peer_lossy_c`` run 5, 7 and 4
+sessions over a link that loses, duplicates, reorders and delays segments in
+both directions, and corrupts 2% of the frames towards the engine. Loss is
+4%, 9% and 3% in the three profiles, and the third also has a slow reader and
+small peer buffers. Orders, speculative frames and peer data flow in both
+directions, and windows are closed to zero twice. After the link is made
+clean again every retransmission must complete and both byte streams of
+every session must be whole, once and in order, before the sessions close.
+A test also fails when its run saw no lost, duplicated, reordered or delayed
+frame, no engine resend, fast retransmit or probe, no peer timeout, fast
+resend or zero window, or no speculative frame.
+
+Reset and register tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each reset test checks the outputs in every cycle in reset, every register
+against its reset value after the release, and that sessions, orders and
+peer data work again afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``reset_mid_tx_frame``
+     - reset in an early, a middle and the last word of a transmitted frame,
+       and a reset with data unacknowledged under a short RTO and the RST of
+       an ABORT waiting, of which nothing is sent afterwards
+   * - ``reset_mid_rx_frame``
+     - reset inside a received frame, with the lane going idle or the frame
+       going on through the release, and its tail never counted
+   * - ``reset_mid_order_packet``
+     - reset after three beats of a six-beat order packet, with ``tvalid``
+       dropped or the rest presented after the release as a packet of its own
+   * - ``reset_mid_payload``
+     - reset while ``m_rx_tvalid_o`` waits with ``m_rx_tready_i`` low, and
+       between two beats of a segment taken with ``m_rx_tready_i`` high
+   * - ``reset_mid_axil``
+     - reset with a write address taken and its data not, with write data
+       taken and its address not, with a template write waiting for the
+       frame builder, and with a read address taken and its data not
+   * - ``reset_with_armed_frame``, ``reset_spec_frame_on_wire``
+     - reset with a speculative frame armed, and on the wire, and a COMMIT
+       held over the release answered with REFUSE_NOT_ARMED
+   * - ``first_cycle_after_reset``
+     - a register write and read, an order beat, a strategy request and a
+       receive frame presented in the last cycle in reset, each taken in the
+       first cycle out of it, and events waiting when the reset comes
+   * - ``event_stall_many_sessions``
+     - the event consumer stalled while sessions open, close from either
+       side, abort, reach the retry limit, and send 300 refused ARMs and 300
+       dropped orders: one beat per session and code, counts saturating at
+       255, life-cycle order, round robin, and OPEN refused while a CLOSED or
+       RESET waits
+   * - ``register_map_readback``
+     - a second reset before the first release ends, every RW field written
+       and read back, low address bits ignored, every SLVERR rule, byte
+       strobes, one access at a time, and every receive, order and
+       ARM_REFUSED counter by reason
 
 How targets are measured
 ------------------------
+
+Each target of :doc:`interface` is measured by the tests below, against the
+limit given there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target
+     - Tests
+   * - commit to /S/, port reserved and idle
+     - ``commit_to_start``, and ``sched_go_first`` in ``dv/unit/tx/sched``
+   * - bind to its bytes on the wire
+     - ``bind_to_wire``
+   * - cancel honored
+     - ``cancel_window``
+   * - commit to /S/ on a busy port
+     - ``busy_port_commit``, and ``sched_busy_bound`` in ``dv/unit/tx/sched``
+   * - last FCS byte of an ACK to the updated window
+     - ``ack_latency``, and ``cycle5_timing`` in ``dv/unit/tcp_state``
+   * - receive rate at the minimum gap
+     - ``rx_b2b``, and ``rx_line`` in ``dv/unit/mac``
+   * - transmit gap under load
+     - ``tx_b2b``, and ``tx_b2b`` in ``dv/unit/mac``
+   * - order path at one beat a cycle
+     - ``order_throughput_same_session``, ``order_throughput_alternating``,
+       and ``ingress_rate`` in ``dv/unit/host``
 
 The ACK target is measured in ``ack_latency``. The session's window is first
 closed by a peer ACK with window 0 and an order is committed that cannot
@@ -500,6 +749,283 @@ makes the check fail.
 You install the tools with ``pip install scapy`` and
 ``DEBIAN_FRONTEND=noninteractive apt-get install -y tshark``.
 
+Unit testbenches
+----------------
+
+The units with the hardest contracts have testbenches of their own. Each
+drives its unit at its ports and checks it against a model written from the
+specification. The unit guides describe the checks, and the tables below list
+the tests.
+
+MAC testbench
+~~~~~~~~~~~~~
+
+``dv/unit/mac`` is described in :doc:`mac`. A ``_v<n>`` row repeats its test
+on another random stream (``+variant=<n>``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``tx_b2b``, ``tx_b2b_v7``
+     - frames back to back with late merges, every gap against the deficit
+       count
+   * - ``tx_spec``, ``tx_spec_v11``
+     - speculative frames with aborts and withdrawn starts at random start
+       delays
+   * - ``rx_mix``, ``rx_mix_v13``
+     - received frames with every fault at gaps down to one byte
+   * - ``rx_line``
+     - 64-byte frames at gaps of 5 to 12 bytes
+   * - ``rx_long``
+     - runts and frames around the length limit
+   * - ``loop``, ``loop_v17``
+     - both lanes at once, the transmit lane looped into a second receiver
+   * - ``reset``, ``reset_v5``
+     - resets in mid-traffic on both lanes and a start in the first cycle
+       after each
+
+Receive parser testbenches
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/rx_parse`` and ``dv/unit/rx_parse/egress`` are described in
+:doc:`rx_parse`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``smoke``
+     - matched frames, some of them SYN
+   * - ``mix``, ``mix_gapless``
+     - frames of every kind, with gaps and back to back
+   * - ``errors``
+     - mostly faulty frames
+   * - ``minsize_b2b``
+     - minimum-size frames back to back
+   * - ``syn_busy``
+     - mostly SYN frames, so that the option walker is often busy
+   * - ``large``
+     - payloads up to 1460 bytes
+   * - ``reset``
+     - resets in mid-frame, each followed by a frame in the first cycle after
+       the release
+   * - ``egress/room``
+     - directed cases of egress room, parser and egress FIFO together
+   * - ``egress/room_random``
+     - random segments with a random consumer and long stalls
+
+Session state testbench
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/tcp_state`` is described in :doc:`tcp_state`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``random_s2``, ``random_s2_b``, ``random_s8``, ``random_s32``
+     - random events, notes, commits, commands and expiries on 2, 8 and 32
+       sessions
+   * - ``wrap``
+     - ISS and peer ISN just below 2^32
+   * - ``rfc5961``
+     - RST and SYN against the window, with challenge ACKs
+   * - ``probe_dr6``
+     - a probe answered with ACK equal to ``snd_una`` and a new window
+   * - ``dr4``
+     - a speculative frame carrying an ACK older than ``rcv_nxt``
+   * - ``case5_isn``
+     - peer ISN 0x90000000
+   * - ``ack_beyond_nxt``
+     - an ACK beyond ``snd_nxt`` refused and its segment dropped
+   * - ``cycle5_timing``
+     - the cycle in which an updated window is seen, with and without an
+       early header
+   * - ``close_in_syn_sent``, ``syn_retransmit``
+     - counterexamples of the pipeline model
+   * - ``fin_hold``
+     - CLOSE with an order packet open, the FIN after the data
+   * - ``abort``
+     - ABORT sends one RST
+   * - ``syn_sent_answer``
+     - unacceptable answers in SYN_SENT and the RST that answers them
+   * - ``time_wait_fin``
+     - a repeated FIN in TIME_WAIT against the TIME_WAIT expiry
+   * - ``probe_recheck``, ``probe_refused``
+     - the probe expiry checked again, and probes after a window refusal
+   * - ``spec_hooks``
+     - speculative notes and commits, and an ACK of a frame before its commit
+       point
+   * - ``note_before_event``
+     - a data note in the cycle before an ACK that covers it
+   * - ``kills``
+     - ``kill_o`` for an accepted RST, an ABORT and the retry limit
+   * - ``syn_note_beside_synack``
+     - a repeated SYN note in the cycle in which the SYN-ACK is written
+
+Retransmit buffer testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/rtx`` is described in :doc:`rtx`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``random_1``, ``random_2``, ``random_3``, ``short_1``, ``short_2``
+     - ingress, captures and reads that collide on the banks, partial and
+       whole ACKs, with short packets back to back in ``short``
+   * - ``partial_ack``
+     - a partial ACK, a packet that fills the bank to its last byte, a reread
+   * - ``ring_full``
+     - 32 records without an ACK and the packet held behind them
+   * - ``open``
+     - OPEN one cycle after a commit, and a new connection across 2^32
+   * - ``throughput``, ``read_load``
+     - ingress at one beat a cycle, alone and with the bank read for
+       transmit
+   * - ``latency``
+     - the room and offer latencies of :doc:`rtx`
+   * - ``reset``
+     - reset in mid-traffic and accesses in the first cycle after it
+   * - ``timers``
+     - go-back, backoff to the retry limit, fast retransmit, probes,
+       TIME_WAIT and SYN_SENT
+   * - ``spec``
+     - aborted captures, and an RTO while a speculative frame is captured and
+       in its commit point's cycle
+   * - ``timers_random_1``, ``timers_random_2``, ``timers_random_fast``
+     - the random mix with ticks, probes and duplicate ACKs, the last with a
+       tick every cycle
+
+Frame builder testbench
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/spec`` runs ``yl_spec_tx`` alone and is described in :doc:`tx`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``tpl``
+     - stored template sums and every template write rule
+   * - ``refuse``
+     - every arm refusal with its event, and BIND, COMMIT and CANCEL refusals
+   * - ``frame``, ``frame_v2``
+     - random frames over sessions, tags, lengths and field layouts
+   * - ``fixup``
+     - fixups and TCP checksums that come to zero
+   * - ``late``
+     - binds at their deadline and one cycle late, unbound fields
+   * - ``cancel``
+     - CANCEL in every phase of the frame
+   * - ``resv``
+     - the reservation and its lapse
+   * - ``disarm``, ``disarm_flood``
+     - kill and CLOSE in every phase, with refused ARMs of another session in
+       every cycle
+   * - ``reset``
+     - reset inside a frame and a request in the first cycle after it
+
+Transmit path testbenches
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/tx`` and ``dv/unit/tx/sched`` are described in :doc:`tx`. With
+``+mac=0`` (``random_model``) a model of the MAC timing replaces
+``yl_mac_tx``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``basic``, ``light``
+     - every frame kind at moderate and light load
+   * - ``random``, ``random_s2``, ``random_model``
+     - 32 sessions with tags, refused bank reads and reopened sessions
+   * - ``back_to_back``, ``back_to_back_short``
+     - saturated data with no idle cycle beyond the gap
+   * - ``aging``
+     - every class saturated, aging and round-robin bounds
+   * - ``csum_zero``
+     - TCP and IPv4 checksums of 0x0000
+   * - ``wrap``
+     - sequence numbers through 2^32
+   * - ``reset``
+     - reset in mid-frame and OPEN in the first cycle after it
+   * - ``sched_armed``
+     - the reservation, and pure ACKs of the armed session
+   * - ``sched_go_first``
+     - commit to /S/ on an idle and on a busy port
+   * - ``sched_withdraw``, ``sched_abort_preamble``
+     - a withdrawn start and an abort on the preamble word
+   * - ``sched_busy_bound``
+     - commit behind the longest frame with the deficit at its limit
+   * - ``sched_kill``
+     - RTO resend offers around a kill, nothing of the session after its RST
+   * - ``sched_answer``
+     - RST answers and SYN resends of a session in SYN_SENT
+
+Host testbench
+~~~~~~~~~~~~~~
+
+``dv/unit/host`` runs ``yl_host`` with stand-ins for the units around it. A
+model of the register file, the order ingress, the egress FIFO and the event
+queue predicts every response, commit, payload beat, event beat and counter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``registers``
+     - reset values, random accesses with the event consumer stalled,
+       counters, OPEN refused while a CLOSED or RESET waits, template writes
+       refused by the builder
+   * - ``ingress``
+     - packets on many sessions with kills, one beat a cycle on one and on
+       four sessions, a packet that meets an ARM, a kill with the stream
+       stalled
+   * - ``ingress_mss``
+     - packets at, one byte over and far over the effective MSS, holes in
+       ``tkeep``, with and without backpressure
+   * - ``ingress_rate``
+     - bursts of packets taken and dropped at one beat a cycle
+   * - ``egress``
+     - received payload with the consumer always ready, with random
+       backpressure and stalled for long periods
+   * - ``egress_early``
+     - verdicts up to two cycles before the last beat, and a frame without
+       room for its last beats
+   * - ``events``
+     - a long stall under events of every session, counts saturating at 255,
+       life-cycle order, OPEN refused while CLOSED or RESET waits
+   * - ``reset``
+     - resets in mid-traffic, registers back at their reset values, accesses
+       in the first cycle after the release
+
+Register header check
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/regs`` has one test, ``header``. It compiles the C register header
+``sw/yl_toe_regs.h`` into the testbench through DPI-C and compares every
+constant and enum value of the header with ``yl_pkg`` and ``yl_reg_pkg``, in
+both directions. It also checks that the fields of each register fit in 32
+bits without overlapping.
+
 Code coverage
 -------------
 
@@ -579,52 +1105,202 @@ Formal proofs
 -------------
 
 ``make formal`` runs every ``.sby`` file in ``dv/formal`` with SymbiYosys in
-``build/formal`` and prints the result and run time of each proof. The
-target fails when a proof fails, stays undecided or runs past its time limit
-of one hour. A proof can use the ``smtbmc`` engine with yices, bitwuzla or
-boolector, or ``abc pdr``. A bounded proof holds only up to the depth given
-in the table.
+``build/formal`` (``make formal BUILD=<dir>`` moves it) and prints the result
+and run time of each proof. A proof fails when an assertion fails, when it
+stays undecided, or when it runs past its time limit of 600 s. An unbounded
+proof holds in every reachable state. A bounded proof holds only for the
+first cycles after reset, up to the depth given in the table.
 
-Yosys does not read SVA implications or sequences. A proof therefore wraps
-the unit in a formal module that models its neighbours with ``assume``
-statements and states each property as an immediate assertion over shadow
-state. Each property must also be written as concurrent SVA in the unit or
-its testbench, so that it is checked in Verilator too.
+Each proof wraps the real unit in a formal module at two sessions. The
+module models the unit's neighbours with ``assume`` statements, keeps shadow
+state, and states every property as an immediate assertion, because Yosys
+does not read SVA implications or sequences. Each property is written again
+as concurrent SVA, in the unit or at the top, so that Verilator checks it in
+every test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 45 20 20
+   :widths: 14 36 22 14 14
 
    * - Proof
-     - Property
+     - Properties
      - Engine
      - Depth
+     - Time
    * - ``tx_sched``
-     - ``yl_tx_sched`` at two sessions: one descriptor per session in
-       flight, and bounded blocking of every class, as described in
-       :doc:`tx`
-     - BMC, smtbmc yices
-     - 45 cycles
+     - ``yl_tx_sched``: no second descriptor for a session before its note,
+       no ordinary start while the port is reserved, the armed frame starts
+       only from ``go``, no frame of the armed or a killed session but those
+       allowed in :doc:`tx`
+     - ``abc pdr``
+     - unbounded
+     - 7 s
+   * - ``tx_sched_wait``
+     - ``yl_tx_sched``: the waiting bounds of every ordinary class and
+       session request
+     - ``abc bmc3``
+     - 34 cycles
+     - 54 s
+   * - ``tcp_seq``
+     - ``yl_tcp_state``: invariant 1, the sequence space advances only on
+       commit
+     - k-induction, smtbmc yices
+     - unbounded
+     - 31 s
+   * - ``tcp_ack``
+     - ``yl_tcp_state``: invariant 4, an ACK beyond ``snd_nxt`` is never
+       accepted
+     - k-induction, smtbmc bitwuzla
+     - unbounded
+     - 54 s
 
-The wrapper of ``tx_sched`` is kept with the transmit testbench, in
-``dv/unit/tx/formal``. No proof covers the sequence space yet (a session's
-sequence space advances only on commit, and an ACK beyond ``snd_nxt`` is
-never accepted).
+The times are those of one ``make formal`` run on a shared machine, which
+took 2 min 26 s in all with the proofs run one after another on one core.
 
-Planned tests
--------------
+Scheduler
+~~~~~~~~~
 
-The tests below are part of the plan and not written yet.
+The wrapper ``dv/unit/tx/formal/tx_sched_formal.sv`` models the builder's
+prep slot, the MAC's start and end, the arm checks and the kill, and counts
+every wait in descriptors handed to the builder while the request has been
+unmasked for four cycles. ``AgeLimit`` is 2 in both proofs instead of the
+RTL's 4, so that a pass-over of every class fits in a short trace. It is the
+smallest value at which the class bound holds: at 1 every class that loses
+once is aged, and aged retransmit and new-data requests can win in turn over
+an aged control request without end. At ``AgeLimit`` = 2 the bounds of
+:doc:`tx` are 4 decisions for a class and 9 for a session request.
+
+The shortest trace that passes the control class over 4 times is 27 cycles
+long, and descriptors are at least 5 cycles apart, so the depth of 34 cycles
+covers the class bound of control. It does not cover the class bound of new
+data, which needs retransmissions to win in turn and passes new data over 4
+times in no trace of up to 34 cycles, nor the session bound of 9 decisions, which needs at least 10
+descriptors and so more than 50 cycles. Those two hold only up to 34 cycles
+after reset. The top-level assertions below check all three bounds in every
+test.
+
+Session state
+~~~~~~~~~~~~~
+
+Both proofs use the wrapper ``dv/formal/tcp_state_formal.sv``, which drives
+``yl_tcp_state`` (with ``yl_tcp_check`` and ``yl_tcp_event``) from free
+inputs: receive headers and events with any flags, sequence, ACK and window,
+commits, send notes, timer expiries, host commands and configuration. It assumes only what the
+neighbours guarantee in :doc:`units`:
+
+* an OPEN finds its session CLOSED, with no commit or note of the session in
+  that cycle,
+* a commit starts at the commit tail, keeps the committed bytes not yet sent
+  within the 4 KiB bank, and comes only while the session is synchronized,
+  after its SYN and before its FIN (``tcp_ack`` also keeps every
+  unacknowledged byte within the bank, as the free space of :doc:`rtx` does),
+* a speculative commit comes with its own ``CLS_SPEC`` note and only while no
+  committed byte is unsent,
+* a data note starts at ``snd_nxt`` and carries at most the committed bytes not
+  yet sent, the SYN is sent at the ISS before the session is synchronized, and
+  the FIN at ``snd_nxt`` once every committed byte is sent,
+* every receive event follows its own header, and events are at least two
+  cycles apart (the shortest frame takes eight).
+
+Shadow state keeps the ISS of the last OPEN, counts the committed bytes not
+yet sent, and notes the SYN and FIN sent since the OPEN. The assertions are:
 
 .. list-table::
    :header-rows: 1
+   :widths: 12 88
 
-   * - Test
-     - Case
-   * - ``rto_during_speculation``
-     - an RTO of the session whose speculative frame is on the wire, before
-       and at its commit point (``unit/rtx`` spec covers it at unit level)
-   * - ``lost_rst_after_abort``
-     - ABORT in CLOSE_WAIT with the RST lost: one RST, RESET, no more frames,
-       and the peer's next segment counted as unmatched
+   * - Invariant
+     - Assertion
+   * - 1
+     - the commit tail changes only on an ordinary commit or a speculative
+       commit point, by exactly the committed length, or on an OPEN, which
+       loads ISS + 1
+   * - 1
+     - ``snd_nxt`` changes only on a send note, to its end, or on an OPEN,
+       which loads the ISS
+   * - 1
+     - ``snd_nxt`` never passes the commit tail but for the FIN, and the
+       distance between them equals the committed bytes not yet sent (plus one
+       before the SYN)
+   * - 4
+     - ``snd_una`` never passes ``snd_nxt``, and stays within one bank of it
+       and of the commit tail
+   * - 4
+     - a receive event whose ACK is beyond ``snd_nxt`` in its arrival cycle
+       changes neither ``snd_una`` nor ``snd_wnd`` in that cycle or the next
 
+Both proofs are k-induction of length 1. Facts about state inside the unit
+strengthen the induction and are proved with the rest: the pending header,
+the registered compare results and the injection context match the session
+they belong to, and a session that was never opened holds its reset values.
+``tcp_seq`` asserts the sequence space facts and ``tcp_ack`` assumes them,
+which is sound because ``tcp_ack`` only adds assumptions to those of
+``tcp_seq``.
+
+Concurrent assertions
+~~~~~~~~~~~~~~~~~~~~~
+
+The same properties are checked in every top-level test by the concurrent
+assertions at the end of ``yl_toe``. The scheduler's own assertions cover its
+grants, and the waiting bounds are counted at the top from the scheduler's
+picks at its RTL ``AgeLimit`` of 4 (6 decisions for a class, 223 for a
+session request).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Checks
+   * - ``a_inv1_tail_on_commit``, ``a_inv1_tail_by_length``
+     - the commit tail moves only on a commit, by its length, or on an OPEN
+   * - ``a_inv1_open_loads_iss``
+     - an OPEN loads ISS + 1 into the commit tail and the ISS into ``snd_nxt``
+   * - ``a_inv1_nxt_on_note``, ``a_inv1_nxt_within_tail``
+     - ``snd_nxt`` moves only on a send note, and passes the commit tail by
+       the FIN at most
+   * - ``a_inv1_data_within_tail``, ``a_inv1_spec_with_commit``
+     - a data note ends within the commit tail, and a speculative note comes
+       with its commit
+   * - ``a_inv2_bank_not_overrun``, ``a_inv2_unacked_held``
+     - in a synchronized session the bank is never overrun, and ``snd_una``
+       lies in the part of the bank not yet freed (``bank_free`` counts from the
+       line of the oldest byte still held), so no unacknowledged byte is
+       reclaimed
+   * - ``a_inv4_una_within_nxt``
+     - ``snd_una`` never passes ``snd_nxt``
+   * - ``a_inv4_beyond_refused``
+     - an event with an ACK beyond ``snd_nxt`` changes neither ``snd_una`` nor
+       ``snd_wnd`` in its cycle or the next
+   * - ``a_class_wait_bound``
+     - a class with an eligible pick loses at most 6 decisions between wins
+   * - ``a_data_wait_bound``, ``a_ctl_wait_bound``
+     - an eligible session request loses at most 223 decisions before its own
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was run once on a copy of the RTL with one line changed, to show
+that it can fail:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Proof
+     - Fault
+     - Result
+   * - ``tx_sched``
+     - ``yl_tx_sched``: ``busy`` without ``in_flight_q``
+     - fails, a session is granted again before its note (13 cycles)
+   * - ``tx_sched_wait``
+     - ``yl_tx_sched``: ``class_aged`` tied low (fixed priority)
+     - fails, new data is passed over a fifth time (26 cycles)
+   * - ``tcp_seq``
+     - ``yl_tcp_state``: an ordinary commit moves the tail one byte too far
+     - fails, the tail moves by more than the committed length (6 cycles
+       from reset in BMC)
+   * - ``tcp_ack``
+     - ``yl_tcp_event``: ``ack_beyond_nxt`` ignored at the apply stage
+     - fails, ``snd_una`` passes ``snd_nxt`` and an ACK beyond it moves
+       ``snd_una`` (7 cycles from reset in BMC)
