@@ -273,3 +273,46 @@ Code review
      - The resent SYN carries the ISS.
      - ``top/syn_retransmit_iss``
 
+   * - C-13
+     - A FIN sent again at an RTO in FIN_WAIT_1 took ``snd_nxt``, one past
+       the first FIN, and moved ``snd_nxt`` beyond the commit tail + 1.
+     - protocol
+     - A FIN, first or resent, carries the commit tail.
+     - ``top/reopen_after_retry_limit``, ``a_inv1_nxt_within_tail``
+   * - C-14
+     - A new ``RTO_INIT`` reached an open session only after an ACK
+       advanced ``snd_una``, because each session kept its own copy.
+     - requirement missed
+     - The timer starts from ``RTO_INIT`` and ``RTO_MAX`` of the start
+       cycle.
+     - ``top/rto_register_change``, ``unit/rtx`` timers
+   * - C-15
+     - A go-back went on resending records that an ACK covered before
+       their resend was granted, and held ARMs with ``REFUSE_RETRANSMIT``
+       while nothing was outstanding.
+     - minor
+     - An offer covered by an ACK is withdrawn, a go-back with nothing
+       granted then ends, and the scheduler pops a retransmission only
+       while its offer is valid. The room still follows the oldest record
+       while a go-back is on the wire (see the README).
+     - ``top/peer_lossy_a`` to ``_c``, ``unit/tx/sched``
+   * - C-16
+     - An ARM checked up to 5 cycles after an order packet's last beat was
+       refused with ``REFUSE_INGRESS_OPEN``, which the interface did not
+       allow. The ingress holds the packet open until its commit is in the
+       session state, so that no ARM sees it neither open nor unsent.
+     - specification
+     - The hold is kept, and :doc:`interface` gives its window.
+     - ``top/spec_random_a`` to ``_c``, ``top/arm_during_packet``
+   * - C-17
+     - A window scale above 14 was sent in the SYN unchanged.
+     - protocol
+     - The shift is sent and used as 14.
+     - ``top/session_window_scale``
+   * - C-18
+     - With an aging limit of 1, retransmit and data age in turn and
+       starve the control class.
+     - hang
+     - ``AgeLimit`` must be at least 2, and ``yl_tx_sched`` stops
+       elaboration below it.
+     - ``make formal`` (``tx_sched_wait``)
