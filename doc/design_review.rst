@@ -154,9 +154,9 @@ README.
      - hang
      - The probe timer runs whenever nothing is outstanding and the next
        segment, or a template refused for window, does not fit.
-     - ``unit/rtx`` timers_random for the segment case. The template case
-       is open (the probe timer does not yet start on an ARM refused for
-       window)
+     - ``unit/rtx`` timers_random for the segment case,
+       ``unit/tcp_state`` probe_refused and ``top/probe_after_window_refusal``
+       for the template case
    * - R-4
      - A bind refused as too late lets the frame go out with a placeholder
        price or quantity.
