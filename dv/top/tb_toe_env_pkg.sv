@@ -2484,6 +2484,7 @@ package tb_toe_env_pkg;
       if (zero && item.frame[fixup_at] == 8'h00) hit("tx speculative fixup sent as 0x0000");
       if (zero && item.frame[fixup_at] == 8'hFF) hit("tx speculative fixup sent as 0xFFFF");
       if (f.tcp_csum == 0) hit("tx speculative TCP checksum 0x0000");
+      if (f.tcp_csum == 0) hit("tx TCP checksum 0x0000");
       if (frame.shape.length % 2) hit("tx speculative frame of odd length");
       if (frame.segment != null) frame.segment.data = f.payload;
       if (frame.killed || s.state == TCP_CLOSED) return;

@@ -71,19 +71,22 @@ AXI4-Stream.
 - A frame builder that makes each session's header template at OPEN with
   precomputed partial sums and builds data, SYN, FIN, RST, ACK and probe
   frames without rereading the payload for a sum.
-- AXI4-Lite register file with a C header (`sw/yl_toe_regs.h`), an order
-  ingress that decides each packet at its first beat, a payload egress that
-  takes a segment only when all of it fits and marks it good or bad on its
-  last beat, and a lossless event queue.
+- AXI4-Lite register file with per-session setup (4-tuple, next-hop MAC,
+  802.1Q tag, MSS, window scale, ISS), counters by drop and refusal reason and
+  a C header (`sw/yl_toe_regs.h`) that a test compares with the register
+  package, an order ingress that decides each packet at its first beat, a
+  payload egress that takes a segment only when all of it fits and marks it
+  good or bad on its last beat, and a lossless event queue that merges
+  repeats with a saturating count and drains in life-cycle order.
 
 ## Running
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 with
-scapy, and tshark. CI runs `.ci/run`, which installs tshark and scapy and
-then runs the test command:
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
+yices, bitwuzla and abc, eqy, Python 3 with scapy, and tshark. CI runs
+`.ci/run`, which installs tshark and scapy and then runs the test command:
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
 
 | Target | What it does |
@@ -91,15 +94,18 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on `rtl/yl_toe.f`, waivers in `rtl/lint.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, multiply driven or undriven net |
 | `make test` | builds every testbench under `dv/` and runs its tests on fixed seeds |
+| `make formal` | runs the SymbiYosys proofs in `dv/formal` |
 | `make mutants` | applies each enabled row of `dv/mutants/mutants.csv` to a copy and runs its testbench, and the eqy proof of a listed equivalent survivor |
 | `make mutant-proofs` | runs the eqy proofs of the surviving mutants listed in `dv/mutants/equivalent.txt` |
-| `make coverage` | runs every test with Verilator line and branch coverage and checks 90% of the RTL's lines and branches and every cover point of the test plan (not in CI) |
-| `make formal` | runs the SymbiYosys proofs in `dv/formal` (not in CI) |
+| `make coverage` | runs every test again with Verilator line and branch coverage and checks 90% of the RTL's lines and branches and every cover point of the test plan |
 | `make model` | runs the Murphi models in `model/` (needs rumur, not in CI) |
-| `make synth` | ASAP7 synthesis and timing at both corners (needs the OpenROAD flow, not in CI) |
-| `make unit_place UNIT=<unit>` | one unit alone through floorplan and global placement on ASAP7, with setup timing (not in CI) |
+| `make synth` | ASAP7 synthesis of the whole design and timing at both corners (needs the OpenROAD flow, not in CI) |
+| `make pnr` | takes the units of `PNR_UNITS` one at a time through the OpenROAD flow to detailed route from `syn/unit/config.mk` and `syn/unit/unit.sdc`, checks routed nets, router DRC and setup and hold slack at WC and BC, then runs `make gate` (not in CI) |
+| `make gate` | simulates the routed `yl_mac_tx` and the synthesized top in Icarus from an unknown state (not in CI) |
 
 ## Documents
+
+The user guide starts at `doc/index.rst`.
 
 | Document | Contents |
 | --- | --- |
@@ -109,86 +115,90 @@ make lint elab test mutants
 | `doc/units.rst` | interfaces between the units |
 | `doc/mac.rst`, `doc/rx_parse.rst`, `doc/tcp_state.rst`, `doc/rtx.rst`, `doc/tx.rst` | unit guides |
 | `doc/model.rst` | the Murphi models |
-| `doc/verification.rst` | test plan and how each target is measured |
+| `doc/verification.rst` | test plan, formal proofs and how each target is measured |
+| `doc/synthesis.rst` | synthesis, layout and gate-level runs |
 | `doc/design_review.rst` | design review findings and their tests |
 
 ## Measured results
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| commit to /S/ with the port reserved, over random traffic | at most 2 cycles | 2 cycles for every commit (92 in `commit_to_start`, 24 to 48 in each other test) | `make test` (`top/commit_to_start`, `top/spec_random_a`) |
+| commit to /S/ with the port reserved, over random traffic | at most 2 cycles | 2 cycles for every commit (92 in `commit_to_start`, and every commit of `spec_random_a` to `_c`) | `make test` (`top/commit_to_start`, `top/spec_random_a`) |
 | a bind to its bytes on the wire | at most 2 cycles | 2 cycles for 342 binds at their deadline, fields in the fixup's word included | `make test` (`top/bind_to_wire`) |
 | cancel honored | up to the cycle before the last payload word | honored from 22 cycles to 1 cycle before it (32 cases), refused in its cycle (5 cases) | `make test` (`top/cancel_window`) |
 | commit to /S/ on a busy port | longest frame in words plus 3 | 194 cycles behind a 191-word frame with /T/ in lane 6 and the deficit at its limit | `make test` (`top/busy_port_commit`) |
 | last FCS byte of an ACK to the updated window in the scheduler's request register | at most 6 cycles | 5 to 6 cycles | `make test` (`top/ack_latency`) |
+| speculative corner cases reached in random runs | each case reached | every case of the test plan reached on each of three seeds, for example fixup sent as 0x0000 1 to 4 times and as 0xFFFF 4 to 7 times, a TCP checksum of 0x0000 2 to 4 times, every ARM refusal reason, a BIND too late 1 to 5 times, ABORT with the frame on the wire 1 to 3 times | `make test` (`top/spec_random_a` to `_c`) |
+| every byte delivered once and in order through a lossy peer | no loss, duplicate or reorder | 3 seeds, 4 to 7 sessions, 24,940 to 44,910 bytes to the peer and 20,945 to 41,685 from it, with 10 to 80 frames lost, 12 to 31 duplicated, 9 to 48 reordered, 7 to 47 resends and 4 to 6 window probes | `make test` (`top/peer_lossy_a` to `_c`) |
 | minimum-size frames received back to back | line rate | one frame every 10.5 cycles, none lost | `make test` (`top/rx_b2b`) |
 | idle beyond the gap between back-to-back transmitted frames | none | 0 lanes over 118 gaps | `make test` (`top/tx_b2b`) |
 | order packets taken, one session back to back | one beat a cycle | 1.000 at the ingress alone and at the top (495 beats in 495 cycles) | `make test` (`unit/host/ingress_rate`, `top/order_throughput_same_session`) |
 | order packets taken, sessions alternating | one beat a cycle | 1.000 at the top (1682 beats in 1682 cycles) | `make test` (`top/order_throughput_alternating`) |
+| order packets taken while the session's bank is read for transmit | one beat a cycle | 1.000 | `make test` (`unit/rtx/read_load`) |
 | receive latency, last FCS byte to the parser | at most 3 cycles | 3 cycles | `make test` (`unit/mac`) |
-| `yl_rx_parse` alone at 425 MHz after global placement | no negative slack | setup +265 ps (WC) | `make unit_place UNIT=yl_rx_parse` |
-| `yl_tcp_state` alone at 425 MHz after global placement | no negative slack | not reached: +248 ps at floorplan (before placement, on the RTL before the SYN_SENT answer); global placement of its 109,000 cells did not finish | `make unit_place UNIT=yl_tcp_state` |
-| clock, 425 MHz (2.353 ns) at the slow corner, before placement | no negative slack | setup +79.7 ps (WC, `strat_field_i` to the fixup register), +1009 ps (BC); hold -18.9 ps (WC) and -10.0 ps (BC) on input-to-flop paths | `make synth` |
-| size | | 428,646 cells, 49,057 flip-flops, 45 memory macros, 106,292 um2 | `make synth` |
-| line and branch coverage of the RTL | 90% each | 99.1% of lines and 98.7% of branches over the 101 tests that passed in one run in mid-development; 3 cover points of the test plan missed | `make coverage` |
+| invariants 1 and 4 and the scheduler at two sessions | proved | invariant 1 and invariant 4 proved unbounded by k-induction, scheduler ownership and reservation proved unbounded by abc pdr, class and session waiting bounds proved to 34 cycles (2 min 26 s in all) | `make formal` |
+| clock, 425 MHz (2.353 ns) at the slow corner, whole design before placement | no negative slack | setup +82.0 ps (WC, `strat_field_i` to the fixup register), +1022.4 ps (BC); hold -18.9 ps on 80 endpoints (WC) and -10.0 ps on 208 (BC), input-to-flop paths before hold repair | `make synth` |
+| size | | 447,465 cells, 52,038 flip-flops, 45 memory macros, 108,830 um2 | `make synth` |
+| `yl_mac_tx` alone, routed | every net routed, no router DRC, no negative slack at WC and BC | 5,338 nets routed, 0 DRC; setup +1033.5 ps (WC), +1294.5 ps (BC); hold +25.9 ps (WC), +7.5 ps (BC) | `make pnr` |
+| `yl_mac_rx` alone, routed | as above | 5,363 nets routed, 0 DRC; setup +891.9 ps (WC), +1666.3 ps (BC); hold +38.2 ps (WC), +5.8 ps (BC) | `make pnr` |
+| `yl_spec_late` alone, routed | as above | not reached: hold -128.2 ps after 4,259 hold buffers at clock tree synthesis (-217.3 ps on 2,136 endpoints before repair) | `make pnr` |
+| synthesized top from an unknown state in Icarus | every control output known after reset | known in every cycle after reset; ID read and two `LOCAL_MAC_LO` writes read back | `make gate` |
+| routed `yl_mac_tx` in Icarus | one test passes | 8 frames of 8 to 1514 bytes with correct preamble, padding, FCS and /T/ | `make gate` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.1% of lines and 99.3% of branches, 21 of 21 cover points hit | `make coverage` |
 
-Synthesis timed data pins only, before placement and without wire load, so
-routed slack will be lower. It ran on the RTL before the ingress line copies
-and the SYN_SENT answer RST were added (`doc/synthesis.rst`). The deepest
-paths, 38 to 44 cells with +340 ps, run from the send note and the compare
-stage into the per-session registers of `yl_tcp_state`. `make pnr` does not exist yet.
+Synthesis, layout and the gate-level runs used the RTL as it was before the
+per-session window scale, the probe after a window refusal, the merged line
+writes and the pure-ACK release were added (`doc/synthesis.rst`). Synthesis
+timed data pins only, before placement and without wire load. The deepest
+paths run from the send note and the compare stage into the per-session
+registers of `yl_tcp_state`.
 
 ## Known issues
 
 Each line is a failing case, a missed target or a feature not yet built.
 
-- The new unit test `unit/rtx/read_load` fails (listed in
-  `dv/known_failures.txt`): while the session's own bank is read for a
-  transmit in every other cycle, runs of short orders are taken at 0.966
-  beats a cycle, because a line shared by two packets is written twice.
-- The probe timer does not start after an ARM refused for window. The
-  specification asks for it (`doc/tcp.rst`, probe timer) so that a window
-  that cannot take a template is probed.
-- `make formal` does not pass. The bounded-blocking proof of the scheduler
-  with the armed class at two sessions passes to depth 30 and did not finish
-  depth 45 within 40 to 60 minutes, which counts as a failure. Proofs of
-  invariants 1 and 4 are not written. The target is not in CI.
-- `make coverage` does not pass, because three cover points of the test plan
-  (`tx TCP checksum 0x0000`, `event merged <code>`, `tx data resent` in a
-  passing test) were not hit, and it has not been run on the final RTL. The
-  target is not in CI.
-- `make pnr` does not exist. The unit placement of `yl_tcp_state` did not
-  reach a timing result in two attempts: the first stopped at IO placement
-  because its 15,000 pins did not fit the die, and global placement of the
-  second did not finish in the time available. The best figure is +248 ps
-  worst setup slack at floorplan, before placement.
-- Hold fails before placement by up to 18.9 ps on 81 (WC) and 10.0 ps on
-  209 (BC) input-to-flop paths with a minimum input delay of 0, which the
-  layout flow's hold repair must fix.
+- `make pnr` does not pass. `yl_mac_tx` and `yl_mac_rx` route with 0 DRC
+  and no negative slack at WC and BC, but `yl_spec_late` stops at clock tree
+  synthesis: 2,136 input-to-flop paths miss hold by up to 217 ps, because
+  the minimum input delay of 0 is taken from the ideal clock while the flops
+  see the clock tree, and the repair reaches the flow's buffer limit 128 ps
+  short. The port delays are to be referenced to a clock that carries a
+  neighbour's insertion delay, which has not been run.
+- `yl_tx_sched` (die enlarged for its 8,739 pins) and `yl_host_events`
+  (through clock tree synthesis) are not routed. The top, whole or at
+  reduced size, and the other units have not been laid out. The unit runs
+  use the top's port budget at each unit's edge.
+- The gate-level test of the top covers reset and register access only, and
+  the synthesis and layout figures are of the RTL before this release's last
+  changes.
+- Hold fails before placement by up to 18.9 ps (WC) and 10.0 ps (BC) on
+  input-to-flop paths, left to the layout flow's hold repair.
+- The waiting bounds of the scheduler are proved only to 34 cycles, which
+  covers the class bound of the control class. The data class and the
+  per-session bounds need more cycles than fit, and rest on the concurrent
+  assertions of `yl_toe` in simulation. The formal harness ties the pure-ACK
+  release of an armed session off, so that release is covered by simulation
+  only.
 - Mutant row 39 in `yl_spec_late` survives: its out-of-range loop write is
   dropped by the language, and eqy on the Yosys model does not prove it, so
   the rows of `yl_spec_late` are not in `make mutants`. Mutant 30 is proved
   equivalent only under the state owner's guarantee for the two cycles after
   an OPEN, and both timer proofs run at two sessions.
-- The top-level tests `rto_during_speculation` and `lost_rst_after_abort` are
-  planned, not written (`unit/rtx` spec covers the RTO case at unit level).
-  `spec_random` reaches peer RSTs while armed, on the wire and near the commit
-  point, ABORT and CLOSE while armed, and orders to the armed session, but not
-  an ABORT while the frame is on the wire, because its model does not yet
-  accept the RST sequence number after a frame that commits inside the kill
-  window. Each of its required cases is reached only 2 to 13 times on the two
-  fixed seeds.
-- `spec_random` does not reach a zero window opening during an arm, fixup
-  results of 0x0000 and 0xFFFF, every arm refusal reason, or a bind too late.
-  Directed tests reach each of them.
+- While a go-back retransmission of a session is on the wire, that session's
+  order room follows its oldest record, so orders can be dropped for room
+  although the records they wait on are acknowledged.
+- The random speculative test reaches some cases only once or twice a seed,
+  because the draw favours a case that is still unreached only after round
+  40, so a new seed may miss one.
 - The pipeline Murphi model covers one session and leaves out the peer's
   FIN, more than one committed byte, the window update rule, duplicate ACKs
   and probes. The exchange model finishes only cut to one order and one peer
   segment, and checks deadlock freedom but not liveness (`doc/model.rst`).
 - A template write takes about 24 cycles before its response, because the
   stored sums are recomputed from the whole template.
-- A disarm's ARM_REFUSED event waits behind refused-ARM events in a
-  two-entry queue, so under an ARM refused in every cycle its wait is not
-  bounded.
-- While a session is armed its pure ACKs are held, also after the
-  reservation has lapsed.
+- The interface does not yet state the cycle in which a retry-limit kill
+  acts relative to `tick_i`, in which an accepted peer RST acts relative to
+  the commit point, or the outcome of a COMMIT in the cycle the reservation
+  lapses and of a CANCEL in the cycle of a kill, nor whether the RST after an
+  ABORT whose kill meets a speculative frame's commit point in one cycle
+  carries `snd_nxt` before or after the frame.
