@@ -378,10 +378,11 @@ An ARM accepted in request cycle ``r`` stops every other frame from starting
 after cycle ``r + 3``: no /S/ of another frame appears on the transmit lane
 from cycle ``r + 4`` on while the reservation lasts. A frame that started
 earlier finishes. The port is reserved from then until the committed frame
-starts, a CANCEL, a disarm, or the reservation limit. The limit lapses at the
-``RESV_LIMIT``-th rising ``tick_i`` after the ARM's response and leaves the
-frame armed, so other frames go out again and a later COMMIT waits for the
-frame on the wire.
+starts, a CANCEL, a disarm, or the reservation limit. The limit lapses in the
+cycle of the ``RESV_LIMIT``-th ``tick_i`` after the ARM's response (the lapse
+cycle ``L``, ``r + 4`` or later), or in cycle ``r + 3`` when ``RESV_LIMIT`` is
+0. The frame stays armed. Another frame can be granted from cycle ``L + 1``,
+so its /S/ is on the lane in cycle ``L + 3`` at the earliest.
 
 The frame can start from cycle ``r + 3``. A COMMIT in cycle ``t`` then puts
 /S/ of the armed frame on ``xgmii_txd_o`` in cycle ``max(t, r + 3) + 2`` when
@@ -389,7 +390,11 @@ the port is reserved and idle, that is when the /T/ or /E/ word of the last
 frame on the lane was in cycle ``max(t, r + 3) - 1`` or earlier and no other
 frame has started since. A COMMIT on a busy port makes the armed frame the
 next frame to start, with /S/ at most the longest configured frame plus 3
-cycles after cycle ``max(t, r + 3)``. The length of a
+cycles after cycle ``max(t, r + 3)``. A COMMIT in the lapse cycle ``L`` or
+in ``L + 1`` still counts as a COMMIT on a reserved port, because no other
+frame is granted before ``L + 1`` and a COMMIT wins over a grant in its own
+cycle. From a COMMIT in ``L + 2`` on, a frame granted in between goes first.
+The length of a
 frame is the number of words it occupies on the lane, from its /S/ word
 through its /T/ word.
 
@@ -442,6 +447,15 @@ A later retransmission sends exactly these bytes. A withdrawn or aborted
 frame changes no sequence variable. An ACK that covers bytes of a frame
 still before its commit point is beyond ``snd_nxt`` and is refused.
 
+An exit from ESTABLISHED whose kill cycle (see `Disarm`_) is the commit
+point's cycle lets the frame complete but stops its commit. The commit tail
+and ``snd_nxt`` keep their values from before the frame, and the RST of an
+ABORT or the retry limit carries that ``snd_nxt``. Note that the peer has
+then received the whole frame, so this RST is below the peer's ``rcv_nxt``
+and the peer drops it as out of window. With the kill cycle after the commit
+point, the frame is committed first and the RST carries ``snd_nxt`` advanced
+by the template length.
+
 The frame counts as armed or on the wire until its commit point or its abort
 word. An ARM whose check cycle is at or before that cycle is refused with
 ``REFUSE_SPEC_BUSY``, and a later one is checked as usual. A BIND in the
@@ -455,15 +469,35 @@ Disarm
 ~~~~~~
 
 Every exit of the armed session from ESTABLISHED (an accepted RST, an ABORT,
-the retry limit) disarms an armed frame, withdraws a committed frame whose /S/
-is not yet on the lane, and aborts a frame on the lane if a CANCEL in that
-cycle would still be honored. Otherwise the frame completes, nothing of it
-is kept, and no disarm is reported. A CLOSE of the armed session disarms an armed frame and lets a frame
+the retry limit) acts on the frame in one cycle, its kill cycle ``k``. It
+disarms an armed frame, withdraws a committed frame whose /S/ is not yet on
+the lane, and aborts a frame on the lane whose commit point is in cycle
+``k + 1`` or later, so the abort word replaces the frame's word in cycle
+``k + 1``. A frame
+whose commit point is in cycle ``k`` or earlier completes, no disarm is
+reported, and the session, now closed, never sends it again.
+
+For the retry limit, with ``tick_i`` high in the expiry cycle ``n``, the kill
+cycle is ``n + 5`` while no other timer expiry, host command or receive event
+is handled ahead of it. Each cycle that it waits behind one moves ``k`` a
+cycle later. A frame whose commit point is in ``n + 6`` or later is then
+aborted, with its abort word and ``strat_disarm_o`` both in cycle ``n + 6``,
+and one whose commit point is in ``n + 5`` or earlier completes.
+
+For an accepted RST whose last FCS byte is on ``xgmii_rxd_i`` in cycle ``c``,
+the kill cycle is ``c + 4`` or ``c + 5``, the cycle from which the arm checks
+see the session's new state (see `Arm checks`_). A frame whose commit point
+is in ``c + 6`` or later is aborted, one whose commit point is in ``c + 4``
+or earlier completes, and with the commit point in ``c + 5`` the order is
+free.
+
+A CLOSE of the armed session disarms an armed frame and lets a frame
 on the wire complete before the FIN. A disarm, withdrawal or abort made by
-the block raises ``strat_disarm_o`` for one cycle and an ARM_REFUSED event
-with reason ``REFUSE_NOT_ESTAB`` (exit from ESTABLISHED), ``REFUSE_CLOSE_PEND``
-(CLOSE) or ``REFUSE_TOO_LATE`` (unbound field). A later BIND, COMMIT or CANCEL
-is refused with ``REFUSE_NOT_ARMED``.
+the block raises ``strat_disarm_o`` for one cycle, in the cycle after the one
+in which it acts (``k + 1`` for an exit from ESTABLISHED), and an ARM_REFUSED
+event with reason ``REFUSE_NOT_ESTAB`` (exit from ESTABLISHED),
+``REFUSE_CLOSE_PEND`` (CLOSE) or ``REFUSE_TOO_LATE`` (unbound field). A later
+BIND, COMMIT or CANCEL is refused with ``REFUSE_NOT_ARMED``.
 
 Order path
 ----------
@@ -632,6 +666,13 @@ Requests that meet
      - the COMMIT is refused and the frame is disarmed
    * - CANCEL in the cycle the frame's last payload word is on the lane
      - refused, the frame completes
+   * - CANCEL in the kill cycle ``k`` of an accepted RST, ABORT or retry
+       limit of the armed session (see `Disarm`_)
+     - the CANCEL is decided as if alone. Before the commit point it is
+       accepted and the frame is disarmed, withdrawn or aborted as `Cancel`_
+       gives, and neither ``strat_disarm_o`` nor an ARM_REFUSED event reports
+       the kill. From the commit point on, the CANCEL is refused as
+       `Commit point`_ gives and the frame completes as `Disarm`_ gives
    * - CLOSE and an order packet still open
      - the FIN waits until the packet's last beat is committed or dropped
    * - an RST, ABORT or retry limit and an order packet still open

@@ -196,9 +196,14 @@ Each line is a failing case, a missed target or a feature not yet built.
   segment, and checks deadlock freedom but not liveness (`doc/model.rst`).
 - A template write takes about 24 cycles before its response, because the
   stored sums are recomputed from the whole template.
-- The interface does not yet state the cycle in which a retry-limit kill
-  acts relative to `tick_i`, in which an accepted peer RST acts relative to
-  the commit point, or the outcome of a COMMIT in the cycle the reservation
-  lapses and of a CANCEL in the cycle of a kill, nor whether the RST after an
-  ABORT whose kill meets a speculative frame's commit point in one cycle
-  carries `snd_nxt` before or after the frame.
+- An ABORT or retry limit whose kill cycle is the speculative frame's
+  commit point lets the frame complete without committing it, so the RST
+  carries `snd_nxt` from before the frame. The peer, which has the whole
+  frame, drops that RST as out of window and keeps the connection open until
+  the next OPEN of the 4-tuple. Committing the frame in that cycle would
+  avoid it; no test reaches the case.
+- The interface rules for a kill relative to `tick_i` and to a received
+  RST, for a COMMIT at the reservation lapse and for a CANCEL in a kill
+  cycle were derived from the RTL. Tests observe the kill at `n + 6` and
+  the abort of a frame whose commit point is at `c + 6`, but none places a
+  request exactly on the other boundaries these rules give.
