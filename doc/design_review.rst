@@ -316,3 +316,11 @@ Code review
      - ``AgeLimit`` must be at least 2, and ``yl_tx_sched`` stops
        elaboration below it.
      - ``make formal`` (``tx_sched_wait``)
+   * - C-19
+     - An ABORT or retry limit whose kill lands in the commit point's cycle
+       lets the frame complete uncommitted, and the RST then carries the
+       ``snd_nxt`` from before the frame, which the peer drops.
+     - protocol
+     - *open*. Committing the frame in that cycle would give the RST the
+       peer expects.
+     - none yet
