@@ -136,6 +136,7 @@ The user guide starts at `doc/index.rst`.
 | order packets taken, sessions alternating | one beat a cycle | 1.000 at the top (1682 beats in 1682 cycles) | `make test` (`top/order_throughput_alternating`) |
 | order packets taken while the session's bank is read for transmit | one beat a cycle | 1.000 | `make test` (`unit/rtx/read_load`) |
 | receive latency, last FCS byte to the parser | at most 3 cycles | 3 cycles | `make test` (`unit/mac`) |
+| one-line RTL faults caught | every enabled row killed, proved equivalent or waived with a reason | 35 of 36 rows run: 31 killed, 2 proved equivalent by eqy (18, 30), 2 waived (16, 22); the rows of `yl_spec_late` are left out (see known issues) | `make mutants` |
 | invariants 1 and 4 and the scheduler at two sessions | proved | invariant 1 and invariant 4 proved unbounded by k-induction, scheduler ownership and reservation proved unbounded by abc pdr, class and session waiting bounds proved to 34 cycles (2 min 26 s in all) | `make formal` |
 | clock, 425 MHz (2.353 ns) at the slow corner, whole design before placement | no negative slack | setup +82.0 ps (WC, `strat_field_i` to the fixup register), +1022.4 ps (BC); hold -18.9 ps on 80 endpoints (WC) and -10.0 ps on 208 (BC), input-to-flop paths before hold repair | `make synth` |
 | size | | 447,465 cells, 52,038 flip-flops, 45 memory macros, 108,830 um2 | `make synth` |
@@ -144,7 +145,7 @@ The user guide starts at `doc/index.rst`.
 | `yl_spec_late` alone, routed | as above | not reached: hold -128.2 ps after 4,259 hold buffers at clock tree synthesis (-217.3 ps on 2,136 endpoints before repair) | `make pnr` |
 | synthesized top from an unknown state in Icarus | every control output known after reset | known in every cycle after reset; ID read and two `LOCAL_MAC_LO` writes read back | `make gate` |
 | routed `yl_mac_tx` in Icarus | one test passes | 8 frames of 8 to 1514 bytes with correct preamble, padding, FCS and /T/ | `make gate` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.1% of lines and 99.3% of branches, 21 of 21 cover points hit | `make coverage` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.1% of lines and 99.4% of branches over 177 tests, 21 of 21 cover points hit | `make coverage` |
 
 Synthesis, layout and the gate-level runs used the RTL as it was before the
 per-session window scale, the probe after a window refusal, the merged line
