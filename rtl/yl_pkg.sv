@@ -214,6 +214,14 @@ package yl_pkg;
     logic [3:0]  rcv_wscale;
   } sess_cfg_t;
 
+  // Receive window shift of a session, its own when enabled, at most MAX_WSCALE
+  function automatic logic [3:0] session_wscale(logic wscale_en, logic [3:0] own,
+                                                 logic [3:0] global_shift);
+    logic [3:0] shift;
+    shift = wscale_en ? own : global_shift;
+    return (shift > MAX_WSCALE) ? MAX_WSCALE : shift;
+  endfunction
+
   // Per-session state published by yl_tcp_state
   typedef struct packed {
     tcp_state_e  state;

@@ -63,14 +63,13 @@ module yl_spec_tx
   // Per-session inputs of the builder
   logic [15:0] sess_mss[NumSessions];
   seq_t        rcv_nxt [NumSessions];
-  logic [ 3:0] shift   [NumSessions];
   logic [ 3:0] wscale  [NumSessions];
 
   for (genvar s = 0; s < NumSessions; s++) begin : g_sess
     assign sess_mss[s] = sess_cfg_i[s].mss;
     assign rcv_nxt[s]  = status_i[s].rcv_nxt;
-    assign shift[s]    = sess_cfg_i[s].wscale_en ? sess_cfg_i[s].rcv_wscale : cfg_i.rcv_wscale;
-    assign wscale[s]   = (shift[s] > MAX_WSCALE) ? MAX_WSCALE : shift[s];
+    assign wscale[s]   = session_wscale(sess_cfg_i[s].wscale_en, sess_cfg_i[s].rcv_wscale,
+                                       cfg_i.rcv_wscale);
   end
 
   // Session header templates

@@ -137,9 +137,8 @@ module yl_tcp_state
   logic [ 3:0] rcv_shift     [NumSessions];
 
   for (genvar s = 0; s < NumSessions; s++) begin : g_rcv_shift
-    logic [3:0] shift;
-    assign shift = sess_cfg_i[s].wscale_en ? sess_cfg_i[s].rcv_wscale : cfg_i.rcv_wscale;
-    assign rcv_shift[s] = shift > MAX_WSCALE ? MAX_WSCALE : shift;
+    assign rcv_shift[s] = session_wscale(sess_cfg_i[s].wscale_en, sess_cfg_i[s].rcv_wscale,
+                                         cfg_i.rcv_wscale);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
