@@ -37,7 +37,7 @@ Ports
    * - ``sess_cfg_i[s]``
      - in
      - ``local_ip``, ``remote_ip``, ``local_port`` and ``remote_port`` of
-       each session
+       each session (``tuple_cfg_t``)
    * - ``match_en_i[s]``
      - in
      - session ``s`` takes part in the match (the top sets it for every

@@ -21,7 +21,8 @@ Ports
      - Use
    * - ``cfg_i``, ``sess_cfg_i``
      - in
-     - receive window and shift, ISS and MSS of each session
+     - receive window and shift, and the ISS, MSS and own window scale of
+       each session (``tcp_cfg_t``)
    * - ``cmd_i``
      - in
      - OPEN, CLOSE and ABORT from ``yl_host``

@@ -65,6 +65,62 @@ or compare, so a consumer can register it directly.
      - yl_host
      - an order packet of the session has started and not reached its last beat
 
+Each unit takes only the fields of the session configuration and of
+``status`` that it reads. The top splits both arrays into the views below
+with the view functions of ``yl_pkg``, so the other fields never reach the
+unit's ports. The split is wiring and adds no cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - View
+     - Fields
+     - Bits a session
+     - Reader
+   * - ``tcp_cfg_t``
+     - ``iss``, ``mss``, ``wscale_en``, ``rcv_wscale``
+     - 53
+     - yl_tcp_state
+   * - ``build_cfg_t``
+     - ``mss``, ``wscale_en``, ``rcv_wscale``
+     - 21
+     - yl_spec_tx
+   * - ``hdr_cfg_t``
+     - next-hop MAC, VLAN tag and enable, the 4-tuple
+     - 161
+     - yl_spec_tx (for yl_spec_hdr)
+   * - ``tuple_cfg_t``
+     - the 4-tuple
+     - 96
+     - yl_rx_parse and yl_rx_match
+   * - ``arm_status_t``
+     - every ``status`` field but ``peer_wscale``
+     - 181
+     - yl_spec_tx and yl_spec_arm
+   * - ``sched_status_t``
+     - ``snd_una``, ``snd_nxt``, commit tail
+     - 96
+     - yl_tx_sched
+   * - ``rec_status_t``
+     - ``snd_una``, commit tail
+     - 64
+     - yl_rtx_records (through yl_rtx)
+   * - ``tmr_status_t``
+     - connection state, ``snd_una``, ``snd_nxt``, ``snd_wnd``
+     - 100
+     - yl_rtx_timers (through yl_rtx)
+   * - ``reg_status_t``
+     - every ``status`` field but the commit tail
+     - 153
+     - yl_host_regs (split inside yl_host)
+   * - ``ing_status_t``
+     - connection state, CLOSE pending, commit tail, effective MSS
+     - 53
+     - yl_host_ingress (split inside yl_host)
+
+yl_host takes the whole ``status`` array, because its two readers together
+need every field and two views would carry the shared ones twice.
+
 Commands
 --------
 

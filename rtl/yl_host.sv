@@ -93,12 +93,21 @@ module yl_host
     input logic                    tx_frame_i
 );
 
-  logic [NumSessions-1:0] evt_pend;
-  logic [NumSessions-1:0] evt_final_pend;
-  logic                   egr_busy;
-  evt_t                   order_drop     [2];
-  evt_t                   unit_evt       [3];
-  evt_t                   evt_in         [5];
+  logic        [NumSessions-1:0] evt_pend;
+  logic        [NumSessions-1:0] evt_final_pend;
+  logic                          egr_busy;
+  evt_t                          order_drop     [          2];
+  evt_t                          unit_evt       [          3];
+  evt_t                          evt_in         [          5];
+
+  // Session state seen by the register file and the ingress
+  reg_status_t                   reg_status     [NumSessions];
+  ing_status_t                   ing_status     [NumSessions];
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_status
+    assign reg_status[s] = reg_status_view(status_i[s]);
+    assign ing_status[s] = ing_status_view(status_i[s]);
+  end
 
   yl_host_regs #(
       .NumSessions(NumSessions)
@@ -125,7 +134,7 @@ module yl_host
       .cfg_o           (cfg_o),
       .sess_cfg_o      (sess_cfg_o),
       .cmd_o           (cmd_o),
-      .status_i        (status_i),
+      .status_i        (reg_status),
       .spec_busy_i     (spec_busy_i),
       .in_flight_i     (in_flight_i),
       .ctl_req_i       (ctl_req_i),
@@ -155,7 +164,7 @@ module yl_host
       .s_order_tkeep_i (s_order_tkeep_i),
       .s_order_tlast_i (s_order_tlast_i),
       .s_order_tdest_i (s_order_tdest_i),
-      .status_i        (status_i),
+      .status_i        (ing_status),
       .spec_busy_i     (spec_busy_i),
       .bank_free_i     (bank_free_i),
       .rec_free_i      (rec_free_i),

@@ -19,11 +19,11 @@ module yl_host_ingress
     input  session_t        s_order_tdest_i,
 
     // Session state
-    input sess_status_t                   status_i   [NumSessions],
-    input logic         [NumSessions-1:0] spec_busy_i,
-    input logic         [     FREE_W-1:0] bank_free_i[NumSessions],
-    input logic         [     RECORD_W:0] rec_free_i [NumSessions],
-    input kill_t                          kill_i,
+    input ing_status_t                   status_i   [NumSessions],
+    input logic        [NumSessions-1:0] spec_busy_i,
+    input logic        [     FREE_W-1:0] bank_free_i[NumSessions],
+    input logic        [     RECORD_W:0] rec_free_i [NumSessions],
+    input kill_t                         kill_i,
 
     // Bank writes and commits
     output logic    [NumSessions-1:0] ing_open_o,

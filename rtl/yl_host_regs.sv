@@ -31,15 +31,15 @@ module yl_host_regs
     output logic [            1:0] s_axil_rresp_o,
 
     // Configuration and commands
-    output global_cfg_t                    cfg_o,
-    output sess_cfg_t                      sess_cfg_o [NumSessions],
-    output cmd_t                           cmd_o,
-    input  sess_status_t                   status_i   [NumSessions],
-    input  logic         [NumSessions-1:0] spec_busy_i,
-    input  logic         [NumSessions-1:0] in_flight_i,
-    input  logic         [NumSessions-1:0] ctl_req_i,
-    input  logic         [     FREE_W-1:0] bank_free_i[NumSessions],
-    input  logic         [     RECORD_W:0] rec_free_i [NumSessions],
+    output global_cfg_t                   cfg_o,
+    output sess_cfg_t                     sess_cfg_o [NumSessions],
+    output cmd_t                          cmd_o,
+    input  reg_status_t                   status_i   [NumSessions],
+    input  logic        [NumSessions-1:0] spec_busy_i,
+    input  logic        [NumSessions-1:0] in_flight_i,
+    input  logic        [NumSessions-1:0] ctl_req_i,
+    input  logic        [     FREE_W-1:0] bank_free_i[NumSessions],
+    input  logic        [     RECORD_W:0] rec_free_i [NumSessions],
 
     // State of the other host blocks
     input logic [NumSessions-1:0] ing_open_i,
@@ -521,21 +521,21 @@ module yl_host_regs
     RD_RESP
   } rd_state_e;
 
-  rd_state_e                      rd_state_q;
-  logic                           ar_valid_q;
-  logic         [AXIL_ADDR_W-1:0] ar_addr_q;
-  decode_t                        rd_dec_q;
-  logic                           rvalid_q;
-  logic         [           31:0] rdata_q;
-  logic         [            1:0] rresp_q;
+  rd_state_e                     rd_state_q;
+  logic                          ar_valid_q;
+  logic        [AXIL_ADDR_W-1:0] ar_addr_q;
+  decode_t                       rd_dec_q;
+  logic                          rvalid_q;
+  logic        [           31:0] rdata_q;
+  logic        [            1:0] rresp_q;
 
-  logic         [           31:0] rd_data;
-  logic                           rd_ok;
-  sess_status_t                   rd_status;
-  logic         [           31:0] rd_global;
-  logic         [           31:0] rd_session;
-  logic         [           31:0] rd_counter;
-  logic         [           31:0] rd_refused;
+  logic        [           31:0] rd_data;
+  logic                          rd_ok;
+  reg_status_t                   rd_status;
+  logic        [           31:0] rd_global;
+  logic        [           31:0] rd_session;
+  logic        [           31:0] rd_counter;
+  logic        [           31:0] rd_refused;
 
   assign s_axil_arready_o = en_q && !ar_valid_q;
   assign s_axil_rvalid_o  = rvalid_q;
@@ -643,10 +643,6 @@ module yl_host_regs
       endcase
     end
   end
-
-  // The commit tail has no register of its own
-  logic unused_tail;
-  assign unused_tail = ^rd_status.commit_tail;
 
   // Pick the area, the command word and templates are write only
   always_comb begin

@@ -214,6 +214,37 @@ package yl_pkg;
     logic [3:0]  rcv_wscale;
   } sess_cfg_t;
 
+  // Views of the session configuration, one for each unit that reads it
+  typedef struct packed {
+    seq_t        iss;
+    logic [15:0] mss;
+    logic        wscale_en;
+    logic [3:0]  rcv_wscale;
+  } tcp_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] mss;
+    logic        wscale_en;
+    logic [3:0]  rcv_wscale;
+  } build_cfg_t;
+
+  typedef struct packed {
+    logic [47:0] remote_mac;
+    logic        vlan_en;
+    logic [15:0] vlan_tci;
+    logic [31:0] local_ip;
+    logic [31:0] remote_ip;
+    logic [15:0] local_port;
+    logic [15:0] remote_port;
+  } hdr_cfg_t;
+
+  typedef struct packed {
+    logic [31:0] local_ip;
+    logic [31:0] remote_ip;
+    logic [15:0] local_port;
+    logic [15:0] remote_port;
+  } tuple_cfg_t;
+
   // Receive window shift of a session, its own when enabled, at most MAX_WSCALE
   function automatic logic [3:0] session_wscale(logic wscale_en, logic [3:0] own,
                                                  logic [3:0] global_shift);
@@ -234,6 +265,152 @@ package yl_pkg;
     logic [15:0] eff_mss;
     logic [3:0]  peer_wscale;
   } sess_status_t;
+
+  // Views of the session state, one for each unit that reads it
+  typedef struct packed {
+    tcp_state_e  state;
+    logic        close_pending;
+    seq_t        snd_una;
+    seq_t        snd_nxt;
+    seq_t        rcv_nxt;
+    logic [31:0] snd_wnd;
+    logic [15:0] eff_mss;
+    logic [3:0]  peer_wscale;
+  } reg_status_t;
+
+  typedef struct packed {
+    tcp_state_e  state;
+    logic        close_pending;
+    seq_t        commit_tail;
+    logic [15:0] eff_mss;
+  } ing_status_t;
+
+  typedef struct packed {
+    seq_t snd_una;
+    seq_t commit_tail;
+  } rec_status_t;
+
+  typedef struct packed {
+    tcp_state_e  state;
+    seq_t        snd_una;
+    seq_t        snd_nxt;
+    logic [31:0] snd_wnd;
+  } tmr_status_t;
+
+  typedef struct packed {
+    tcp_state_e  state;
+    logic        close_pending;
+    seq_t        snd_una;
+    seq_t        snd_nxt;
+    seq_t        commit_tail;
+    seq_t        rcv_nxt;
+    logic [31:0] snd_wnd;
+    logic [15:0] eff_mss;
+  } arm_status_t;
+
+  typedef struct packed {
+    seq_t snd_una;
+    seq_t snd_nxt;
+    seq_t commit_tail;
+  } sched_status_t;
+
+  // Take each unit's view from the full configuration and state
+  function automatic tcp_cfg_t tcp_cfg_view(sess_cfg_t cfg);
+    tcp_cfg_t view;
+    view.iss        = cfg.iss;
+    view.mss        = cfg.mss;
+    view.wscale_en  = cfg.wscale_en;
+    view.rcv_wscale = cfg.rcv_wscale;
+    return view;
+  endfunction
+
+  function automatic build_cfg_t build_cfg_view(sess_cfg_t cfg);
+    build_cfg_t view;
+    view.mss        = cfg.mss;
+    view.wscale_en  = cfg.wscale_en;
+    view.rcv_wscale = cfg.rcv_wscale;
+    return view;
+  endfunction
+
+  function automatic hdr_cfg_t hdr_cfg_view(sess_cfg_t cfg);
+    hdr_cfg_t view;
+    view.remote_mac  = cfg.remote_mac;
+    view.vlan_en     = cfg.vlan_en;
+    view.vlan_tci    = cfg.vlan_tci;
+    view.local_ip    = cfg.local_ip;
+    view.remote_ip   = cfg.remote_ip;
+    view.local_port  = cfg.local_port;
+    view.remote_port = cfg.remote_port;
+    return view;
+  endfunction
+
+  function automatic tuple_cfg_t tuple_cfg_view(sess_cfg_t cfg);
+    tuple_cfg_t view;
+    view.local_ip    = cfg.local_ip;
+    view.remote_ip   = cfg.remote_ip;
+    view.local_port  = cfg.local_port;
+    view.remote_port = cfg.remote_port;
+    return view;
+  endfunction
+
+  function automatic reg_status_t reg_status_view(sess_status_t status);
+    reg_status_t view;
+    view.state         = status.state;
+    view.close_pending = status.close_pending;
+    view.snd_una       = status.snd_una;
+    view.snd_nxt       = status.snd_nxt;
+    view.rcv_nxt       = status.rcv_nxt;
+    view.snd_wnd       = status.snd_wnd;
+    view.eff_mss       = status.eff_mss;
+    view.peer_wscale   = status.peer_wscale;
+    return view;
+  endfunction
+
+  function automatic ing_status_t ing_status_view(sess_status_t status);
+    ing_status_t view;
+    view.state         = status.state;
+    view.close_pending = status.close_pending;
+    view.commit_tail   = status.commit_tail;
+    view.eff_mss       = status.eff_mss;
+    return view;
+  endfunction
+
+  function automatic rec_status_t rec_status_view(sess_status_t status);
+    rec_status_t view;
+    view.snd_una     = status.snd_una;
+    view.commit_tail = status.commit_tail;
+    return view;
+  endfunction
+
+  function automatic tmr_status_t tmr_status_view(sess_status_t status);
+    tmr_status_t view;
+    view.state   = status.state;
+    view.snd_una = status.snd_una;
+    view.snd_nxt = status.snd_nxt;
+    view.snd_wnd = status.snd_wnd;
+    return view;
+  endfunction
+
+  function automatic arm_status_t arm_status_view(sess_status_t status);
+    arm_status_t view;
+    view.state         = status.state;
+    view.close_pending = status.close_pending;
+    view.snd_una       = status.snd_una;
+    view.snd_nxt       = status.snd_nxt;
+    view.commit_tail   = status.commit_tail;
+    view.rcv_nxt       = status.rcv_nxt;
+    view.snd_wnd       = status.snd_wnd;
+    view.eff_mss       = status.eff_mss;
+    return view;
+  endfunction
+
+  function automatic sched_status_t sched_status_view(sess_status_t status);
+    sched_status_t view;
+    view.snd_una     = status.snd_una;
+    view.snd_nxt     = status.snd_nxt;
+    view.commit_tail = status.commit_tail;
+    return view;
+  endfunction
 
   // 25GMII receive words, realigned so that frame byte 0 is in lane 0
   typedef struct packed {

@@ -7,19 +7,19 @@ module yl_rx_match
 #(
     parameter int unsigned NumSessions = NUM_SESSIONS
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  sess_cfg_t                        sess_cfg_i   [     NumSessions],
-    input  logic      [     NumSessions-1:0] match_en_i,
-    input  logic      [NUM_TUPLE_HALVES-1:0] half_valid_i,
-    input  logic      [                15:0] half_i       [NUM_TUPLE_HALVES],
-    input  logic                             lookup_i,
-    input  logic                             qualify_i,
-    output logic                             hit_o,
-    output session_t                         session_o,
-    output logic                             hit_now_o,
-    output session_t                         session_now_o,
-    output rx_hint_t                         hint_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  tuple_cfg_t                        sess_cfg_i   [     NumSessions],
+    input  logic       [     NumSessions-1:0] match_en_i,
+    input  logic       [NUM_TUPLE_HALVES-1:0] half_valid_i,
+    input  logic       [                15:0] half_i       [NUM_TUPLE_HALVES],
+    input  logic                              lookup_i,
+    input  logic                              qualify_i,
+    output logic                              hit_o,
+    output session_t                          session_o,
+    output logic                              hit_now_o,
+    output session_t                          session_now_o,
+    output rx_hint_t                          hint_o
 );
 
   localparam int unsigned TreeLevels = (NumSessions > 1) ? $clog2(NumSessions) : 1;

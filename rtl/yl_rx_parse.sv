@@ -13,7 +13,7 @@ module yl_rx_parse
     // Only the local MAC address is used here
     input  global_cfg_t                    cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sess_cfg_t                      sess_cfg_i      [NumSessions],
+    input  tuple_cfg_t                     sess_cfg_i      [NumSessions],
     input  logic        [ NumSessions-1:0] match_en_i,
     input  logic                           rx_valid_i,
     input  rx_word_t                       rx_word_i,

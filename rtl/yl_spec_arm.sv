@@ -8,56 +8,56 @@ module yl_spec_arm
 #(
     parameter int unsigned NumSessions = NUM_SESSIONS
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           tick_i,
-    input  logic         [           15:0] resv_limit_i,
-    input  cmd_t                           cmd_i,
-    input  kill_t                          kill_i,
-    input  sess_status_t                   status_i         [  NumSessions],
-    input  logic                           strat_valid_i,
-    input  strat_req_t                     strat_req_i,
-    output logic                           strat_ready_o,
-    output logic                           strat_rsp_valid_o,
-    output strat_rsp_t                     strat_rsp_o,
-    output logic                           strat_disarm_o,
-    output evt_t                           evt_o,
-    input  kill_t                          ing_claim_i,
-    input  logic         [NumSessions-1:0] ing_open_i,
-    input  logic         [NumSessions-1:0] rtx_busy_i,
-    input  logic         [NumSessions-1:0] unsent_valid_i,
-    input  logic         [     FREE_W-1:0] bank_free_i      [  NumSessions],
-    input  logic         [     RECORD_W:0] rec_free_i       [  NumSessions],
-    input  logic         [NumSessions-1:0] hdr_valid_i,
-    input  tpl_desc_t                      tpl_desc_i       [NUM_TEMPLATES],
-    input  csum_t                          tpl_sum_i        [NUM_TEMPLATES],
-    input  logic                           tx_start_spec_i,
-    input  tx_end_t                        tx_end_i,
-    input  logic                           spec_on_wire_i,
-    input  logic         [ NUM_FIELDS-1:0] open_i,
-    input  logic         [ NUM_FIELDS-1:0] first_now_i,
-    input  logic                           abortable_i,
-    output logic                           init_o,
-    output session_t                       cand_session_o,
-    output template_t                      cand_tpl_o,
-    output tpl_desc_t                      cand_desc_o,
-    output logic                           arm_accept_o,
-    output logic                           live_o,
-    output session_t                       session_o,
-    output template_t                      tpl_o,
-    output tpl_desc_t                      desc_o,
-    output seq_t                           seq_o,
-    output seq_t                           ack_o,
-    output csum_t                          sum_o,
-    output logic         [ NUM_FIELDS-1:0] bound_o,
-    output logic                           bind_o,
-    output logic                           stop_o,
-    output logic                           mac_abort_o,
-    output logic                           tpl_hold_o,
-    output logic         [NumSessions-1:0] spec_busy_o,
-    output spec_sched_t                    spec_sched_o,
-    output commit_t                        spec_commit_o,
-    output kill_t                          wnd_refusal_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          tick_i,
+    input  logic        [           15:0] resv_limit_i,
+    input  cmd_t                          cmd_i,
+    input  kill_t                         kill_i,
+    input  arm_status_t                   status_i         [  NumSessions],
+    input  logic                          strat_valid_i,
+    input  strat_req_t                    strat_req_i,
+    output logic                          strat_ready_o,
+    output logic                          strat_rsp_valid_o,
+    output strat_rsp_t                    strat_rsp_o,
+    output logic                          strat_disarm_o,
+    output evt_t                          evt_o,
+    input  kill_t                         ing_claim_i,
+    input  logic        [NumSessions-1:0] ing_open_i,
+    input  logic        [NumSessions-1:0] rtx_busy_i,
+    input  logic        [NumSessions-1:0] unsent_valid_i,
+    input  logic        [     FREE_W-1:0] bank_free_i      [  NumSessions],
+    input  logic        [     RECORD_W:0] rec_free_i       [  NumSessions],
+    input  logic        [NumSessions-1:0] hdr_valid_i,
+    input  tpl_desc_t                     tpl_desc_i       [NUM_TEMPLATES],
+    input  csum_t                         tpl_sum_i        [NUM_TEMPLATES],
+    input  logic                          tx_start_spec_i,
+    input  tx_end_t                       tx_end_i,
+    input  logic                          spec_on_wire_i,
+    input  logic        [ NUM_FIELDS-1:0] open_i,
+    input  logic        [ NUM_FIELDS-1:0] first_now_i,
+    input  logic                          abortable_i,
+    output logic                          init_o,
+    output session_t                      cand_session_o,
+    output template_t                     cand_tpl_o,
+    output tpl_desc_t                     cand_desc_o,
+    output logic                          arm_accept_o,
+    output logic                          live_o,
+    output session_t                      session_o,
+    output template_t                     tpl_o,
+    output tpl_desc_t                     desc_o,
+    output seq_t                          seq_o,
+    output seq_t                          ack_o,
+    output csum_t                         sum_o,
+    output logic        [ NUM_FIELDS-1:0] bound_o,
+    output logic                          bind_o,
+    output logic                          stop_o,
+    output logic                          mac_abort_o,
+    output logic                          tpl_hold_o,
+    output logic        [NumSessions-1:0] spec_busy_o,
+    output spec_sched_t                   spec_sched_o,
+    output commit_t                       spec_commit_o,
+    output kill_t                         wnd_refusal_o
 );
 
   localparam int unsigned AgeW = 2;
@@ -102,14 +102,14 @@ module yl_spec_arm
   assign staged = live_q && (age_q != '0);
 
   // Arm in its check cycle
-  logic         chk_q;
-  session_t     cand_session_q;
-  template_t    cand_tpl_q;
-  sess_status_t cand_status;
-  tpl_desc_t    cand_desc;
-  refuse_e      arm_reason;
-  logic         arm_accept;
-  logic         cand;
+  logic        chk_q;
+  session_t    cand_session_q;
+  template_t   cand_tpl_q;
+  arm_status_t cand_status;
+  tpl_desc_t   cand_desc;
+  refuse_e     arm_reason;
+  logic        arm_accept;
+  logic        cand;
 
   assign cand_status = status_i[cand_session_q];
   assign cand_desc   = tpl_desc_i[cand_tpl_q];
@@ -553,7 +553,7 @@ module yl_spec_arm
   assign tpl_hold_o     = req_arm || chk_q;
 
   logic unused_arm;
-  assign unused_arm = ^{strat_req_i.value, cand_status.peer_wscale, win_left[30:0]};
+  assign unused_arm = ^{strat_req_i.value, win_left[30:0]};
 
   `YL_ASSERT(a_rsp_latency,
              strat_valid_i && strat_ready_o |-> ##STRAT_RSP_LATENCY strat_rsp_valid_o, clk_i,

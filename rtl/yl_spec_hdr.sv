@@ -9,20 +9,20 @@ module yl_spec_hdr
     localparam int unsigned RowW = 256,
     localparam int unsigned RowAddrW = SESSION_W + 1
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic      [           47:0] local_mac_i,
-    input  logic      [            7:0] ip_ttl_i,
-    input  sess_cfg_t                   sess_cfg_i     [NumSessions],
-    input  cmd_t                        cmd_i,
-    input  logic                        rd_req_i,
-    input  logic      [   RowAddrW-1:0] rd_addr_i,
-    output logic      [       RowW-1:0] rd_data_o,
-    input  logic                        stage_rd_req_i,
-    input  logic      [   RowAddrW-1:0] stage_rd_addr_i,
-    output logic      [       RowW-1:0] stage_rd_data_o,
-    output logic      [NumSessions-1:0] hdr_valid_o,
-    output logic      [NumSessions-1:0] vlan_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic     [           47:0] local_mac_i,
+    input  logic     [            7:0] ip_ttl_i,
+    input  hdr_cfg_t                   sess_cfg_i     [NumSessions],
+    input  cmd_t                       cmd_i,
+    input  logic                       rd_req_i,
+    input  logic     [   RowAddrW-1:0] rd_addr_i,
+    output logic     [       RowW-1:0] rd_data_o,
+    input  logic                       stage_rd_req_i,
+    input  logic     [   RowAddrW-1:0] stage_rd_addr_i,
+    output logic     [       RowW-1:0] stage_rd_data_o,
+    output logic     [NumSessions-1:0] hdr_valid_o,
+    output logic     [NumSessions-1:0] vlan_o
 );
 
   localparam int unsigned NumSteps = 7;
@@ -35,16 +35,6 @@ module yl_spec_hdr
     BuildWriteHigh,
     BuildWriteLow
   } build_state_e;
-
-  typedef struct packed {
-    logic [47:0] remote_mac;
-    logic        vlan_en;
-    logic [15:0] vlan_tci;
-    logic [31:0] local_ip;
-    logic [31:0] remote_ip;
-    logic [15:0] local_port;
-    logic [15:0] remote_port;
-  } hdr_cfg_t;
 
   // Write a big-endian field at a byte position of the frame image
   function automatic logic [2*RowW-1:0] put_bytes(logic [2*RowW-1:0] image, int unsigned pos,
@@ -224,15 +214,7 @@ module yl_spec_hdr
   // Configuration captured at the build start
   always_ff @(posedge clk_i) begin
     if (state_q == BuildIdle && pick_found) begin
-      sess_q <= '{
-          remote_mac: sess_cfg_i[pick_session].remote_mac,
-          vlan_en: sess_cfg_i[pick_session].vlan_en,
-          vlan_tci: sess_cfg_i[pick_session].vlan_tci,
-          local_ip: sess_cfg_i[pick_session].local_ip,
-          remote_ip: sess_cfg_i[pick_session].remote_ip,
-          local_port: sess_cfg_i[pick_session].local_port,
-          remote_port: sess_cfg_i[pick_session].remote_port
-      };
+      sess_q <= sess_cfg_i[pick_session];
       local_mac_q <= local_mac_i;
       ttl_q <= ip_ttl_i;
     end

@@ -14,7 +14,7 @@ module yl_tcp_state
     // Only the receive window settings are used here
     input  global_cfg_t                    cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sess_cfg_t                      sess_cfg_i    [NumSessions],
+    input  tcp_cfg_t                       sess_cfg_i    [NumSessions],
     input  cmd_t                           cmd_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The early header copy carries the session as well

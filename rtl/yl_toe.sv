@@ -96,6 +96,16 @@ module yl_toe
   cmd_t         cmd;
   sess_status_t status         [NumSessions];
 
+  // Views for each unit, so unread fields stay off the unit edges
+  tcp_cfg_t      tcp_cfg        [NumSessions];
+  build_cfg_t    build_cfg      [NumSessions];
+  hdr_cfg_t      hdr_cfg        [NumSessions];
+  tuple_cfg_t    tuple_cfg      [NumSessions];
+  rec_status_t   rec_status     [NumSessions];
+  tmr_status_t   tmr_status     [NumSessions];
+  arm_status_t   arm_status     [NumSessions];
+  sched_status_t sched_status   [NumSessions];
+
   // Receive path
   logic         rx_valid;
   rx_word_t     rx_word;
@@ -179,6 +189,18 @@ module yl_toe
   tpl_rsp_t     tpl_rsp;
   evt_out_t     evt_out;
 
+  // Split configuration and state by reader
+  for (genvar s = 0; s < NumSessions; s++) begin : g_views
+    assign tcp_cfg[s]      = tcp_cfg_view(sess_cfg[s]);
+    assign build_cfg[s]    = build_cfg_view(sess_cfg[s]);
+    assign hdr_cfg[s]      = hdr_cfg_view(sess_cfg[s]);
+    assign tuple_cfg[s]    = tuple_cfg_view(sess_cfg[s]);
+    assign rec_status[s]   = rec_status_view(status[s]);
+    assign tmr_status[s]   = tmr_status_view(status[s]);
+    assign arm_status[s]   = arm_status_view(status[s]);
+    assign sched_status[s] = sched_status_view(status[s]);
+  end
+
   // Tuple match enable for every open session
   for (genvar s = 0; s < NumSessions; s++) begin : g_match_en
     assign match_en[s] = status[s].state != TCP_CLOSED;
@@ -217,7 +239,7 @@ module yl_toe
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .cfg_i           (cfg),
-    .sess_cfg_i      (sess_cfg),
+    .sess_cfg_i      (tuple_cfg),
     .match_en_i      (match_en),
     .rx_valid_i      (rx_valid),
     .rx_word_i       (rx_word),
@@ -241,7 +263,7 @@ module yl_toe
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
     .cfg_i         (cfg),
-    .sess_cfg_i    (sess_cfg),
+    .sess_cfg_i    (tcp_cfg),
     .cmd_i         (cmd),
     .rx_hint_i     (rx_hint),
     .rx_hdr_valid_i(rx_hdr_valid),
@@ -278,7 +300,8 @@ module yl_toe
     .tick_i              (tick_i),
     .cfg_i               (cfg),
     .cmd_i               (cmd),
-    .status_i            (status),
+    .rec_status_i        (rec_status),
+    .tmr_status_i        (tmr_status),
     .ing_valid_i         (ing_valid),
     .ing_i               (ing),
     .ing_ready_o         (ing_ready),
@@ -315,7 +338,7 @@ module yl_toe
     .cfg_i          (cfg),
     .cmd_i          (cmd),
     .kill_i         (kill),
-    .status_i       (status),
+    .status_i       (sched_status),
     .data_req_i     (data_req),
     .ctl_req_i      (ctl_req),
     .ctl_kind_i     (ctl_kind),
@@ -348,9 +371,10 @@ module yl_toe
     .rst_ni              (rst_n),
     .tick_i              (tick_i),
     .cfg_i               (cfg),
-    .sess_cfg_i          (sess_cfg),
+    .sess_cfg_i          (build_cfg),
+    .hdr_cfg_i           (hdr_cfg),
     .cmd_i               (cmd),
-    .status_i            (status),
+    .status_i            (arm_status),
     .strat_valid_i       (strat_valid_i),
     .strat_req_i         (strat_req),
     .strat_ready_o       (strat_ready_o),

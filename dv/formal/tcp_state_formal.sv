@@ -30,7 +30,7 @@ module tcp_state_formal
   localparam int unsigned NumSessions = 2;
   localparam int unsigned BankBytes = BANK_BYTES;
 
-  sess_cfg_t              sess_cfg     [NumSessions];
+  tcp_cfg_t               sess_cfg     [NumSessions];
   len_t                   unsent_len   [NumSessions];
   sess_status_t           status       [NumSessions];
   rx_verdict_t            verdict;

@@ -6,29 +6,29 @@ module yl_rtx_timers_open_env
     parameter int unsigned NumSessions = NUM_SESSIONS,
     localparam int unsigned IndexW = RECORD_W + 1
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           tick_i,
-    input  global_cfg_t                    cfg_i,
-    input  cmd_t                           cmd_i,
-    input  sess_status_t                   status_i       [NumSessions],
-    input  ack_note_t                      ack_note_i,
-    input  tx_note_t                       tx_note_i,
-    input  logic         [     IndexW-1:0] head_i         [NumSessions],
-    input  logic         [     IndexW-1:0] sent_i         [NumSessions],
-    input  logic         [NumSessions-1:0] unsent_valid_i,
-    input  len_t                           unsent_len_i   [NumSessions],
-    input  logic         [NumSessions-1:0] wnd_refused_i,
-    output logic                           walk_fetch_o,
-    output session_t                       walk_session_o,
-    output logic         [   RECORD_W-1:0] walk_index_o,
-    input  logic         [           63:0] walk_record_i,
-    output logic                           rtx_req_valid_o,
-    output tx_desc_t                       rtx_req_o,
-    input  logic                           rtx_req_pop_i,
-    output logic         [NumSessions-1:0] rtx_busy_o,
-    output tmr_evt_t                       tmr_evt_o,
-    output evt_t                           evt_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          tick_i,
+    input  global_cfg_t                   cfg_i,
+    input  cmd_t                          cmd_i,
+    input  tmr_status_t                   status_i       [NumSessions],
+    input  ack_note_t                     ack_note_i,
+    input  tx_note_t                      tx_note_i,
+    input  logic        [     IndexW-1:0] head_i         [NumSessions],
+    input  logic        [     IndexW-1:0] sent_i         [NumSessions],
+    input  logic        [NumSessions-1:0] unsent_valid_i,
+    input  len_t                          unsent_len_i   [NumSessions],
+    input  logic        [NumSessions-1:0] wnd_refused_i,
+    output logic                          walk_fetch_o,
+    output session_t                      walk_session_o,
+    output logic        [   RECORD_W-1:0] walk_index_o,
+    input  logic        [           63:0] walk_record_i,
+    output logic                          rtx_req_valid_o,
+    output tx_desc_t                      rtx_req_o,
+    input  logic                          rtx_req_pop_i,
+    output logic        [NumSessions-1:0] rtx_busy_o,
+    output tmr_evt_t                      tmr_evt_o,
+    output evt_t                          evt_o
 );
 
   // OPEN of the two previous cycles
@@ -49,9 +49,9 @@ module yl_rtx_timers_open_env
 
   // Show an opened session as the state owner does for two cycles, closed or in SYN_SENT, with
   // nothing outstanding and no ACK
-  sess_status_t env_status   [NumSessions];
-  ack_note_t    env_ack_note;
-  logic         env_ack_hit;
+  tmr_status_t env_status   [NumSessions];
+  ack_note_t   env_ack_note;
+  logic        env_ack_hit;
 
   always_comb begin
     env_ack_hit = 1'b0;

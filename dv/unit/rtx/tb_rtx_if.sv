@@ -36,4 +36,13 @@ interface tb_rtx_if (
   tmr_evt_t                        tmr_evt;
   evt_t                            evt;
 
+  // The records' and timers' views of the session state
+  rec_status_t                     rec_status         [NUM_SESSIONS];
+  tmr_status_t                     tmr_status         [NUM_SESSIONS];
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_views
+    assign rec_status[s] = rec_status_view(status[s]);
+    assign tmr_status[s] = tmr_status_view(status[s]);
+  end
+
 endinterface

@@ -22,7 +22,7 @@ module tb_rx_parse;
       .clk_i           (clk),
       .rst_ni          (vif.rst_n),
       .cfg_i           (vif.cfg),
-      .sess_cfg_i      (vif.sess_cfg),
+      .sess_cfg_i      (vif.tuple_cfg),
       .match_en_i      (vif.match_en),
       .rx_valid_i      (vif.rx_valid),
       .rx_word_i       (vif.rx_word),

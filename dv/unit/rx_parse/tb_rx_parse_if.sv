@@ -28,4 +28,11 @@ interface tb_rx_parse_if
   logic                           rx_frame;
   logic        [NUM_RX_DROPS-1:0] rx_drop;
 
+  // The parser's view of the session configuration
+  tuple_cfg_t                     tuple_cfg      [NumSessions];
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_tuple
+    assign tuple_cfg[s] = tuple_cfg_view(sess_cfg[s]);
+  end
+
 endinterface

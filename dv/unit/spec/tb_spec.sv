@@ -54,6 +54,17 @@ module tb_spec;
   commit_t           spec_commit;
   evt_t              evt;
 
+  // The builder's views of the session configuration and state
+  build_cfg_t        build_cfg    [NS];
+  hdr_cfg_t          hdr_cfg      [NS];
+  arm_status_t       arm_status   [NS];
+
+  for (genvar s = 0; s < NS; s++) begin : g_views
+    assign build_cfg[s]  = build_cfg_view(sess_cfg[s]);
+    assign hdr_cfg[s]    = hdr_cfg_view(sess_cfg[s]);
+    assign arm_status[s] = arm_status_view(status[s]);
+  end
+
   yl_spec_tx #(
       .NumSessions(NS)
   ) u_dut (
@@ -61,9 +72,10 @@ module tb_spec;
       .rst_ni              (rst_n),
       .tick_i              (tick),
       .cfg_i               (cfg),
-      .sess_cfg_i          (sess_cfg),
+      .sess_cfg_i          (build_cfg),
+      .hdr_cfg_i           (hdr_cfg),
       .cmd_i               (cmd),
-      .status_i            (status),
+      .status_i            (arm_status),
       .strat_valid_i       (strat_valid),
       .strat_req_i         (strat_req),
       .strat_ready_o       (strat_ready),

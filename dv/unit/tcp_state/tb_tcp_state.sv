@@ -8,7 +8,7 @@ interface tcp_state_if;
   logic                  clk;
   logic                  rst_n;
   global_cfg_t           cfg;
-  sess_cfg_t             sess_cfg     [NS];
+  tcp_cfg_t              sess_cfg     [NS];
   cmd_t                  cmd;
   rx_hint_t              rx_hint;
   logic                  rx_hdr_valid;

@@ -10,6 +10,19 @@ module tb_tx;
 
   tb_tx_if vif (.clk(clk));
 
+  // Each unit's view of the session configuration and state
+  build_cfg_t    build_cfg   [NUM_SESSIONS];
+  hdr_cfg_t      hdr_cfg     [NUM_SESSIONS];
+  arm_status_t   arm_status  [NUM_SESSIONS];
+  sched_status_t sched_status[NUM_SESSIONS];
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_views
+    assign build_cfg[s]    = build_cfg_view(vif.sess_cfg[s]);
+    assign hdr_cfg[s]      = hdr_cfg_view(vif.sess_cfg[s]);
+    assign arm_status[s]   = arm_status_view(vif.status[s]);
+    assign sched_status[s] = sched_status_view(vif.status[s]);
+  end
+
   yl_tx_sched #(
       .NumSessions(NUM_SESSIONS)
   ) u_tx_sched (
@@ -19,7 +32,7 @@ module tb_tx;
       .cfg_i          (vif.cfg),
       .cmd_i          (vif.cmd),
       .kill_i         ('0),
-      .status_i       (vif.status),
+      .status_i       (sched_status),
       .data_req_i     (vif.data_req),
       .ctl_req_i      (vif.ctl_req),
       .ctl_kind_i     (vif.ctl_kind),
@@ -85,9 +98,10 @@ module tb_tx;
       .rst_ni              (vif.rst_n),
       .tick_i              (1'b0),
       .cfg_i               (vif.cfg),
-      .sess_cfg_i          (vif.sess_cfg),
+      .sess_cfg_i          (build_cfg),
+      .hdr_cfg_i           (hdr_cfg),
       .cmd_i               (vif.cmd),
-      .status_i            (vif.status),
+      .status_i            (arm_status),
       .strat_valid_i       (vif.strat_valid),
       .strat_req_i         (vif.strat_req),
       .strat_ready_o       (vif.strat_ready),

@@ -9,8 +9,8 @@ module tx_sched_formal
     input logic         [1:0] ctl_req_i,
     input ctl_kind_e          ctl_kind_0_i,
     input ctl_kind_e          ctl_kind_1_i,
-    input sess_status_t       status_0_i,
-    input sess_status_t       status_1_i,
+    input sched_status_t      status_0_i,
+    input sched_status_t      status_1_i,
     input len_t               unsent_len_0_i,
     input len_t               unsent_len_1_i,
     input csum_t              unsent_sum_0_i,
@@ -36,7 +36,7 @@ module tx_sched_formal
   localparam int unsigned SessionBound = 2 * ClassBound + 1;
   localparam int unsigned Settle = 4;
 
-  sess_status_t                   status        [NumSessions];
+  sched_status_t                  status        [NumSessions];
   ctl_kind_e                      ctl_kind      [NumSessions];
   seq_t                           no_answer_seq [NumSessions];
   len_t                           unsent_len    [NumSessions];

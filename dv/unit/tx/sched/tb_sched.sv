@@ -62,10 +62,12 @@ module tb_sched;
   logic         [           7:0] txc;
   logic         [          15:0] mss          [Sessions];
   seq_t                          rcv_nxt      [Sessions];
+  sched_status_t                 sched_status [Sessions];
 
   for (genvar s = 0; s < Sessions; s++) begin : g_sess
-    assign mss[s]     = 16'd1460;
-    assign rcv_nxt[s] = status[s].rcv_nxt;
+    assign mss[s]          = 16'd1460;
+    assign rcv_nxt[s]      = status[s].rcv_nxt;
+    assign sched_status[s] = sched_status_view(status[s]);
   end
 
   yl_tx_sched #(
@@ -77,7 +79,7 @@ module tb_sched;
       .cfg_i          (cfg),
       .cmd_i          (cmd),
       .kill_i         (kill),
-      .status_i       (status),
+      .status_i       (sched_status),
       .data_req_i     (data_req),
       .ctl_req_i      (ctl_req),
       .ctl_kind_i     (ctl_kind),
