@@ -321,6 +321,7 @@ Code review
        lets the frame complete uncommitted, and the RST then carries the
        ``snd_nxt`` from before the frame, which the peer drops.
      - protocol
-     - *open*. Committing the frame in that cycle would give the RST the
-       peer expects.
-     - none yet
+     - A kill in the commit point's cycle no longer stops the commit, so the
+       RST carries the sequence after the frame.
+     - ``unit/spec`` disarm (kill one cycle before, at and one cycle after
+       the commit point)

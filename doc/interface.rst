@@ -448,13 +448,14 @@ frame changes no sequence variable. An ACK that covers bytes of a frame
 still before its commit point is beyond ``snd_nxt`` and is refused.
 
 An exit from ESTABLISHED whose kill cycle (see `Disarm`_) is the commit
-point's cycle lets the frame complete but stops its commit. The commit tail
-and ``snd_nxt`` keep their values from before the frame, and the RST of an
-ABORT or the retry limit carries that ``snd_nxt``. Note that the peer has
-then received the whole frame, so this RST is below the peer's ``rcv_nxt``
-and the peer drops it as out of window. With the kill cycle after the commit
-point, the frame is committed first and the RST carries ``snd_nxt`` advanced
-by the template length.
+point's cycle does not stop the commit. The frame completes and is committed
+in that cycle, so the RST of an ABORT or the retry limit carries ``snd_nxt``
+advanced by the template length, which is the sequence number the peer
+expects next. With the kill cycle one cycle before the commit point, the
+frame is aborted as `Disarm`_ gives, nothing of it is committed, and the RST
+carries ``snd_nxt`` from before the frame, which the peer expects because it
+drops the aborted frame. With the kill cycle after the commit point, the
+frame was committed first and the RST carries the advanced ``snd_nxt``.
 
 The frame counts as armed or on the wire until its commit point or its abort
 word. An ARM whose check cycle is at or before that cycle is refused with
@@ -473,23 +474,24 @@ the retry limit) acts on the frame in one cycle, its kill cycle ``k``. It
 disarms an armed frame, withdraws a committed frame whose /S/ is not yet on
 the lane, and aborts a frame on the lane whose commit point is in cycle
 ``k + 1`` or later, so the abort word replaces the frame's word in cycle
-``k + 1``. A frame
-whose commit point is in cycle ``k`` or earlier completes, no disarm is
-reported, and the session, now closed, never sends it again.
+``k + 1``. A frame whose commit point is in cycle ``k`` or earlier completes
+and is committed, no disarm is reported, and the session, now closed, never
+sends it again.
 
 For the retry limit, with ``tick_i`` high in the expiry cycle ``n``, the kill
 cycle is ``n + 5`` while no other timer expiry, host command or receive event
 is handled ahead of it. Each cycle that it waits behind one moves ``k`` a
 cycle later. A frame whose commit point is in ``n + 6`` or later is then
 aborted, with its abort word and ``strat_disarm_o`` both in cycle ``n + 6``,
-and one whose commit point is in ``n + 5`` or earlier completes.
+and one whose commit point is in ``n + 5`` or earlier completes and is
+committed.
 
 For an accepted RST whose last FCS byte is on ``xgmii_rxd_i`` in cycle ``c``,
 the kill cycle is ``c + 4`` or ``c + 5``, the cycle from which the arm checks
 see the session's new state (see `Arm checks`_). A frame whose commit point
 is in ``c + 6`` or later is aborted, one whose commit point is in ``c + 4``
-or earlier completes, and with the commit point in ``c + 5`` the order is
-free.
+or earlier completes and is committed, and with the commit point in
+``c + 5`` the order is free, so the frame is either aborted or committed.
 
 A CLOSE of the armed session disarms an armed frame and lets a frame
 on the wire complete before the FIN. A disarm, withdrawal or abort made by
@@ -672,7 +674,8 @@ Requests that meet
        accepted and the frame is disarmed, withdrawn or aborted as `Cancel`_
        gives, and neither ``strat_disarm_o`` nor an ARM_REFUSED event reports
        the kill. From the commit point on, the CANCEL is refused as
-       `Commit point`_ gives and the frame completes as `Disarm`_ gives
+       `Commit point`_ gives and the frame completes and is committed as
+       `Disarm`_ gives
    * - CLOSE and an order packet still open
      - the FIN waits until the packet's last beat is committed or dropped
    * - an RST, ABORT or retry limit and an order packet still open

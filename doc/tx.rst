@@ -647,7 +647,7 @@ Cancel and disarm
      - completes
    * - ``c + L + 2``, the commit point
      - refused with ``REFUSE_TOO_LATE``
-     - completes without ``spec_commit``
+     - completes with ``spec_commit``
      - completes
 
 A CANCEL after the commit point is refused with ``REFUSE_TOO_LATE`` while

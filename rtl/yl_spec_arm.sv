@@ -83,7 +83,6 @@ module yl_spec_arm
   logic                        started_q;
   logic                        committed_q;
   logic                        cancelled_q;
-  logic                        killed_q;
   logic                        reserve_q;
   logic                        tail_q;
   logic      [       AgeW-1:0] age_q;
@@ -245,7 +244,6 @@ module yl_spec_arm
   logic    block_disarm;
   logic    block_abort;
   logic    unbound_abort;
-  logic    kill_late;
   logic    disarm_event;
   refuse_e disarm_reason;
 
@@ -257,8 +255,6 @@ module yl_spec_arm
   assign unbound_abort = abort_window && !block_abort && started_q &&
       |(first_now_i & ~bound_q & ~({NUM_FIELDS{bind_ok}} &
                                    (NUM_FIELDS'(1) << strat_req_i.field)));
-  assign kill_late     = kill_frame && (started_q || tx_start_spec_i) && !abort_window &&
-      !cancelled_q && !cancel_abort;
   assign disarm_event = block_disarm || block_abort || unbound_abort;
 
   always_comb begin
@@ -283,8 +279,9 @@ module yl_spec_arm
       !req_cancel && !kill_frame && !close_frame;
 
   assign frame_end = cancel_disarm || block_disarm || (started_q && tx_end_i.valid);
-  assign commit_now = live_q && started_q && tx_end_i.valid && !tx_end_i.aborted && !killed_q &&
-      !kill_frame;
+
+  // A kill at the commit point still commits, so the RST follows the frame
+  assign commit_now = live_q && started_q && tx_end_i.valid && !tx_end_i.aborted;
 
   // The reservation lapses at the limit-th tick after the response, at once for a limit of 0
   assign lapse = reserve_q && (((age_q == AgeW'(1)) && (resv_limit_i == '0)) ||
@@ -299,7 +296,6 @@ module yl_spec_arm
       started_q     <= 1'b0;
       committed_q   <= 1'b0;
       cancelled_q   <= 1'b0;
-      killed_q      <= 1'b0;
       reserve_q     <= 1'b0;
       tail_q        <= 1'b0;
       age_q         <= '0;
@@ -330,7 +326,6 @@ module yl_spec_arm
         committed_q <= req_commit;
         started_q   <= 1'b0;
         cancelled_q <= 1'b0;
-        killed_q    <= 1'b0;
         age_q       <= '0;
         ticks_q     <= '0;
       end else if (live_q) begin
@@ -342,7 +337,6 @@ module yl_spec_arm
         if (commit_live) committed_q <= 1'b1;
         if (tx_start_spec_i) started_q <= 1'b1;
         if (mac_abort_o) cancelled_q <= 1'b1;
-        if (kill_late) killed_q <= 1'b1;
         if (tx_start_spec_i || req_cancel || block_disarm || lapse) reserve_q <= 1'b0;
         if (age_q < AgeW'(2)) age_q <= age_q + AgeW'(1);
         if (age_q == AgeW'(2) && tick_i) ticks_q <= ticks_q + 16'd1;
@@ -566,6 +560,8 @@ module yl_spec_arm
   `YL_ASSERT(a_cancel_honored,
              tx_end_i.valid && live_q && started_q && cancelled_q |-> tx_end_i.aborted, clk_i,
              rst_ni)
+  `YL_ASSERT(a_kill_aborts_or_commits,
+             kill_frame && started_q && !cancelled_q |-> mac_abort_o || commit_now, clk_i, rst_ni)
   `YL_ASSERT(a_header_built, arm_accept |-> hdr_valid_i[cand_session_q], clk_i, rst_ni)
   `YL_ASSERT_NEVER(a_one_held, disarm_q && held_q && refuse_evt, clk_i, rst_ni)
   `YL_ASSERT_KNOWN(a_go_known, go, clk_i, rst_ni)

@@ -544,15 +544,18 @@ task automatic test_disarm();
   int s;
   int commits_before;
   int disarms;
+  int aborts;
   random_template(0, 70);
-  for (int phase = 0; phase < 7; phase++) begin
+  for (int phase = 0; phase < 9; phase++) begin
     bit close = phase == 1 || phase == 6;
+    bit completes = phase == 5 || phase == 6 || phase == 8;
     s = 20 + phase;
     $display("[tb] %s in phase %0d", close ? "CLOSE" : "kill", phase);
     arm(s, 0, 1'b1, REFUSE_NONE);
     bind_all();
     commits_before  = commit_count;
     disarms = disarm_count;
+    aborts = abort_count;
     while (cyc < fr.arm_cycle + 3) @(negedge clk);
     case (phase)
       0, 1: kill_now(s, close);
@@ -574,10 +577,11 @@ task automatic test_disarm();
         wait_cycle(tb_start + 7);
         kill_now(s, 0);
       end
-      5: begin
+      // Kill one cycle before, at and one cycle after the commit point
+      5, 7, 8: begin
         request(STRAT_COMMIT, 0, 0, 0, '0, 1'b1, REFUSE_NONE);
         wait_start();
-        wait_cycle(tb_start + last_word(s, 0) + 2);
+        wait_cycle(tb_start + last_word(s, 0) + (phase == 7 ? 1 : phase == 8 ? 3 : 2));
         kill_now(s, 0);
       end
       default: begin
@@ -589,13 +593,15 @@ task automatic test_disarm();
       end
     endcase
     idle(4);
-    if (phase == 5 || phase == 6) begin
+    if (completes) begin
       if (disarm_count != disarms) fail("disarm reported for a completed frame");
-      if (commit_count != commits_before + (phase == 6 ? 1 : 0)) fail("commit after a late kill or CLOSE");
-      if (phase == 5) fr.live = 0;
+      if (abort_count != aborts) fail("completed frame aborted");
+      if (commit_count != commits_before + 1) fail("completed frame not committed");
+      if (fr.live) fail("completed frame still live");
     end else begin
       if (disarm_count != disarms + 1) fail("no disarm pulse");
       if (commit_count != commits_before) fail("disarmed frame committed");
+      if (phase == 7 && abort_count != aborts + 1) fail("frame not aborted one cycle before its commit point");
       expect_event(s, close ? REFUSE_CLOSE_PEND : REFUSE_NOT_ESTAB);
     end
     if (spec_busy != '0) fail("spec_busy after disarm");

@@ -197,12 +197,6 @@ Each line is a failing case, a missed target or a feature not yet built.
   segment, and checks deadlock freedom but not liveness (`doc/model.rst`).
 - A template write takes about 24 cycles before its response, because the
   stored sums are recomputed from the whole template.
-- An ABORT or retry limit whose kill cycle is the speculative frame's
-  commit point lets the frame complete without committing it, so the RST
-  carries `snd_nxt` from before the frame. The peer, which has the whole
-  frame, drops that RST as out of window and keeps the connection open until
-  the next OPEN of the 4-tuple. Committing the frame in that cycle would
-  avoid it; no test reaches the case.
 - The interface rules for a kill relative to `tick_i` and to a received
   RST, for a COMMIT at the reservation lapse and for a CANCEL in a kill
   cycle were derived from the RTL. Tests observe the kill at `n + 6` and
