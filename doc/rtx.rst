@@ -190,10 +190,18 @@ Reclaim
 
 A head record is acknowledged when its end is at or before ``snd_una`` in
 32-bit wrapping arithmetic. The reclaim engine pops at most one acknowledged
-head a cycle over all sessions, chosen round robin, and never pops the head of
-a session whose ``rtx_busy_o`` bit is set. A session then fetches its next
-head, so one session reclaims one record every 5 cycles and a full ring of 32
-records empties in about 160 cycles. Nothing searches a RAM.
+head a cycle over all sessions, chosen round robin. A session then fetches its
+next head, so one session reclaims one record every 5 cycles and a full ring of
+32 records empties in about 160 cycles. Nothing searches a RAM.
+
+Reclaim goes on during a go-back, so the room follows the ACKs that arrive
+while the go-back is on the wire. It holds a session's head in two cases only:
+
+* The running walk of the session has not yet passed the head record.
+* The head is the record of a retransmission that is granted or on the wire,
+  until ``tx_note_i`` reports that frame. A frame that an earlier walk of the
+  session handed out holds every record of the session until its note,
+  because the walk that knew its record has moved on.
 
 OPEN
 ~~~~
@@ -208,11 +216,14 @@ Free space
 ----------
 
 ``bank_free_o[s]`` counts from the start of the line that holds the first byte
-of the oldest record not yet reclaimed:
+of the oldest record not yet reclaimed. Once reclaim has caught up, that is the
+oldest record not wholly acknowledged:
 
   ``bank_free = 4096 - (commit_tail - (oldest_seq & ~15))``
 
-With no record outstanding, ``oldest_seq`` is the commit tail itself.
+With no record outstanding, ``oldest_seq`` is the commit tail itself. When
+``snd_una`` lies on a segment boundary, as it does after the peer acknowledges
+whole segments, ``oldest_seq`` equals ``snd_una``.
 ``rec_free_o[s]`` is 32 minus the records between head and tail. Both are
 computed 13 and 6 bits wide from the next-state values and registered.
 
@@ -382,9 +393,10 @@ frame committed after the expiry.
 
 ``rtx_busy_o[s]`` is high from the cycle after the expiry or duplicate ACK
 until the walk has ended and ``tx_note_i`` of class ``CLS_RTX`` has reported
-the last frame it handed out. Reclaim skips the session while the bit is
-high, so no record is reclaimed while its retransmission is granted or on the
-wire.
+the last frame it handed out. Reclaim does not follow this bit. It pops the
+records that the walk has passed and that are not on the wire (see
+Reclaim), so no record is reclaimed while its retransmission is granted or on
+the wire, and an ACK during the go-back frees room before the go-back ends.
 
 ``wnd_refused_i`` comes from ``yl_tcp_state``, which records an ARM refused
 with ``REFUSE_WINDOW`` until ``snd_wnd`` changes (see :doc:`tcp_state`).
@@ -399,8 +411,10 @@ segment that is sent and not fully acknowledged, and of the segment being
 sent or retransmitted. Each cycle, ``bank_free_o`` and ``rec_free_o`` must
 match the model with some number of reclaimed records between none and all
 acknowledged ones, with a bound of 1500 cycles per record after the last busy
-cycle of the session. After traffic drains and everything is acknowledged,
-the room must be exact. Every timer event and RETRANSMIT event must be
+cycle of the session. A record that is being retransmitted must not be
+reclaimed from the cycle it is popped until two cycles after its note. After
+traffic drains and everything is acknowledged, the room must be exact. Every
+timer event and RETRANSMIT event must be
 predicted by the reference timers, and every predicted one must appear within
 80 cycles.
 
@@ -450,6 +464,11 @@ predicted by the reference timers, and every predicted one must appear within
        RTO while a 256-byte frame is captured with its record pushed during the
        go-back, the next RTO resending the frame, an RTO in the cycle of the
        commit point
+   * - ``goback_room``
+     - six segments, a go-back with one resend out and back, an ACK of three
+       records while the second is offered (the room follows within 100
+       cycles and a 1460-byte order is taken during the go-back), an ACK of
+       the record on the wire (held until its note) and of the next one
    * - ``timers_random_*``
      - the random mix with ticks, windows that force probes, duplicate ACKs,
        a reference timer per session and a check of every retransmitted

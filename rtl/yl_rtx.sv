@@ -73,6 +73,8 @@ module yl_rtx
       .ing_done_o          (ing_done)
   );
 
+  logic [NumSessions-1:0] reclaim_hold;
+
   yl_rtx_records #(
       .NumSessions(NumSessions),
       .MarkW      (MarkW)
@@ -87,7 +89,7 @@ module yl_rtx
       .ing_mark_i    (ing_mark),
       .ing_done_i    (ing_done),
       .ing_allow_o   (ing_allow),
-      .hold_i        (rtx_busy_o),
+      .hold_i        (reclaim_hold),
       .unsent_valid_o(unsent_valid_o),
       .unsent_len_o  (unsent_len_o),
       .unsent_sum_o  (unsent_sum_o),
@@ -125,6 +127,7 @@ module yl_rtx
       .rtx_req_o      (rtx_req_o),
       .rtx_req_pop_i  (rtx_req_pop_i),
       .rtx_busy_o     (rtx_busy_o),
+      .reclaim_hold_o (reclaim_hold),
       .tmr_evt_o      (tmr_evt_o),
       .evt_o          (evt_o)
   );

@@ -29,6 +29,7 @@ module yl_rtx_timers
     output tx_desc_t                       rtx_req_o,
     input  logic                           rtx_req_pop_i,
     output logic         [NumSessions-1:0] rtx_busy_o,
+    output logic         [NumSessions-1:0] reclaim_hold_o,
     output tmr_evt_t                       tmr_evt_o,
     output evt_t                           evt_o
 );
@@ -102,6 +103,8 @@ module yl_rtx_timers
   tx_desc_t                   desc_q;
   logic                       withdraw;
   logic                       walk_sent_q;
+  logic                       wire_own_q;
+  logic     [     IndexW-1:0] wire_index_q;
 
   function automatic logic [NumSessions-1:0] rr_pick(input logic [NumSessions-1:0] req,
                                                      input logic [SessionIdxW-1:0] ptr);
@@ -450,6 +453,47 @@ module yl_rtx_timers
       end
       default: ;
     endcase
+  end
+
+  // Hold the reclaim of records that a go-back still needs. The walk's own frame on the wire is
+  // known by its index, and a frame left from an earlier walk holds its whole session.
+  logic [IndexW-1:0] walk_head;
+  logic [IndexW-1:0] walk_lead;
+  logic [IndexW-1:0] wire_lead;
+  logic              head_passed;
+  logic              head_on_wire;
+
+  assign walk_head = head_i[walk_session_q];
+  assign walk_lead = walk_index_q - walk_head;
+  assign wire_lead = wire_index_q - walk_head;
+  assign head_passed = (walk_lead != '0) && (walk_lead <= IndexW'(NUM_RECORDS));
+  assign head_on_wire = (wire_lead == '0) || (wire_lead > IndexW'(NUM_RECORDS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wire_own_q <= 1'b0;
+    end else if ((walk_q == WalkOffer) && rtx_req_pop_i) begin
+      wire_own_q <= 1'b1;
+    end else if ((walk_q == WalkIdle) && (walk_pick != '0)) begin
+      wire_own_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((walk_q == WalkOffer) && rtx_req_pop_i) begin
+      wire_index_q <= walk_index_q;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      if (walk_session_q == session_t'(s)) begin
+        reclaim_hold_o[s] = ((walk_q != WalkIdle) && !head_passed) ||
+                            (on_wire_q[s] && (!wire_own_q || head_on_wire));
+      end else begin
+        reclaim_hold_o[s] = on_wire_q[s];
+      end
+    end
   end
 
   assign walk_fetch_o    = walk_q == WalkFetch;

@@ -249,15 +249,15 @@ package tb_rtx_pkg;
     longint           exp_cause           [NUM_SESSIONS] [2];
     longint           last_busy           [NUM_SESSIONS];
     longint           fired_at            [NUM_SESSIONS];
-    bit               busy_prev           [NUM_SESSIONS];
-    bit               busy_prev2          [NUM_SESSIONS];
-    int               reclaim_free        [NUM_SESSIONS];
     int               walks_due           [NUM_SESSIONS];
     bit               ack_advanced        [NUM_SESSIONS];
     bit               dup_now             [NUM_SESSIONS];
     bit               wait_now            [NUM_SESSIONS];
     bit               refused             [NUM_SESSIONS];
     bit               rtx_hold;
+    bit               rtx_note_hold;
+    tb_record         guard_rec           [NUM_SESSIONS];
+    longint           guard_until         [NUM_SESSIONS];
     tx_desc_t         rtx_offer_prev;
     bit               rtx_offer_seen;
     int               rtx_session;
@@ -320,6 +320,8 @@ package tb_rtx_pkg;
       ticks = 0;
       dup_random = 0;
       rtx_offer_seen = 0;
+      rtx_hold = 0;
+      rtx_note_hold = 0;
       rtx_session = -1;
       rtx_note_due = 0;
       rtx_wait = 0;
@@ -329,9 +331,9 @@ package tb_rtx_pkg;
       for (int s = 0; s < NUM_SESSIONS; s++) begin
         timer_clear(s);
         last_busy[s] = -1;
-        busy_prev[s] = 0;
-        busy_prev2[s] = 0;
         walks_due[s] = 0;
+        guard_rec[s] = null;
+        guard_until[s] = -1;
         ack_advanced[s] = 0;
         dup_now[s] = 0;
         wait_now[s] = 0;
@@ -558,15 +560,20 @@ package tb_rtx_pkg;
           end
         end
 
-        // A pick sees the hold of its own cycle, and its pop shows two cycles later
-        if (busy_prev2[s] && now - opened_at[s] > 2 &&
-            vif.rec_free[s] > (RECORD_W + 1)'(reclaim_free[s])) begin
-          fail($sformatf("session %0d reclaimed a record while its retransmission was busy", s));
+        // A resent record stays held from its pop until its pop could follow the note
+        if (guard_until[s] >= 0 && now > guard_until[s]) guard_rec[s] = null;
+        if (guard_rec[s] != null) begin
+          int held;
+          held = -1;
+          foreach (model.recs[s][i]) begin
+            if (model.recs[s][i] == guard_rec[s]) held = model.recs[s].size() - i;
+          end
+          if (held > 0 && now - opened_at[s] > 2 &&
+              vif.rec_free[s] > (RECORD_W + 1)'(NUM_RECORDS - held)) begin
+            fail($sformatf("session %0d reclaimed a record while its retransmission was out", s));
+          end
         end
-        busy_prev2[s] = busy_prev[s];
-        busy_prev[s]  = vif.rtx_busy[s];
         if (vif.rtx_busy[s]) last_busy[s] = now;
-        reclaim_free[s] = vif.rec_free[s];
       end
       if (!timers_on && (vif.rtx_req_valid !== 1'b0 || vif.rtx_busy !== '0)) begin
         fail("retransmission without a timer");
@@ -675,7 +682,7 @@ package tb_rtx_pkg;
     // Scheduler side of the retransmit port: pop offers, read the segment, note it
     function void drive_rtx();
       vif.rtx_req_pop = 1'b0;
-      if (rtx_note_due) begin
+      if (rtx_note_due && !rtx_note_hold) begin
         if (rtx_wait > 0) begin
           rtx_wait--;
         end else begin
@@ -690,6 +697,7 @@ package tb_rtx_pkg;
               aborted: 1'b0
           };
           rtx_note_due = 0;
+          guard_until[rtx_session] = now + 2;
           rtx_session = -1;
           rtx_frames++;
         end
@@ -715,6 +723,8 @@ package tb_rtx_pkg;
         end
         rtx_log.push_back(desc);
         rtx_session = desc.session;
+        guard_rec[rtx_session] = rtx_rec;
+        guard_until[rtx_session] = -1;
         rtx_line = 0;
         rtx_lines = (int'(rtx_rec.seq[3:0]) + rtx_rec.len + 15) / 16;
         if (walks_due[rtx_session] == 0) fail("retransmission without an expiry");
@@ -1233,6 +1243,7 @@ package tb_rtx_pkg;
       vif.cmd = '{valid: 1'b1, op: CMD_OPEN, session: session_t'(s)};
       model.open(s, start);
       walks_due[s] = 0;
+      guard_rec[s] = null;
       opened_session = s;
       opened_at[s] = now;
       synced[s] = 1'b1;
@@ -2046,8 +2057,105 @@ package tb_rtx_pkg;
       ack_all_and_settle();
     endtask
 
+
+    // Room from record first of the session, as the ideal reclaim would leave it
+    function bit room_from(int s, int first);
+      seq_t base;
+      int unsigned bank_free;
+      int unsigned rec_free;
+      base = model.recs[s][first].seq;
+      bank_free = BANK_BYTES - int'(model.tail[s] - (base & ~32'hF));
+      rec_free = NUM_RECORDS - (model.recs[s].size() - first);
+      return vif.bank_free[s] == FREE_W'(bank_free) && vif.rec_free[s] == (RECORD_W + 1)'(rec_free);
+    endfunction
+
+    task automatic wait_room(int s, int first, longint limit, string what);
+      longint start;
+      start = now;
+      while (!room_from(s, first)) begin
+        cycle();
+        if (now - start > limit) begin
+          fail($sformatf("%s: room %0d bytes %0d records, expected from record %0d", what,
+                         vif.bank_free[s], vif.rec_free[s], first));
+        end
+      end
+      $display("[%0t] %s: room follows record %0d after %0d cycles", $time, what, first,
+               now - start);
+    endtask
+
+    // Room follows the ACKs while a go-back is under way
+    task automatic test_goback_room();
+      int s;
+      longint at_tick;
+      longint start;
+      timers_on = 1;
+      tick_period = 0;
+      s = 9;
+      ing_job_session = '{s, s, s, s, s, s};
+      ing_job_len = '{500, 500, 500, 500, 500, 500};
+      drain();
+      if (vif.bank_free[s] >= FREE_W'(1460)) fail("six segments leave room for a full MSS");
+
+      // Start the go-back and let its first segment out and back
+      rtx_hold = 1;
+      tick_period = 10;
+      wait_tmr(s, TMR_RTO, 1000, at_tick);
+      tick_period = 0;
+      rtx_log.delete();
+      while (!vif.rtx_req_valid) cycle();
+      rtx_hold = 0;
+      while (rtx_session != s) cycle();
+      rtx_hold = 1;
+      while (rtx_session >= 0) cycle();
+      run_for(10);
+      expect_resent(s, 1, "first resend");
+
+      // Acknowledge three records while the second is offered
+      ack_to(s, model.recs[s][2].end_seq());
+      cycle();
+      wait_room(s, 3, 100, "ACK of 3 records during the go-back");
+      if (!vif.rtx_busy[s] || !vif.rtx_req_valid) fail("the go-back ended with 3 records to go");
+
+      // A full MSS order fits the freed room and is taken while the go-back goes on
+      ing_job_session = '{s};
+      ing_job_len = '{1460};
+      start = now;
+      while (ing_job_session.size() != 0 || pkt_active) begin
+        cycle();
+        if (now - start > 1000) fail("the order after the ACK was not taken");
+      end
+      if (!vif.rtx_busy[s]) fail("the go-back ended before the order was taken");
+      $display("[%0t] 1460-byte order taken during the go-back", $time);
+
+      // The record on the wire stays held when an ACK covers it, until its note
+      rtx_note_hold = 1;
+      rtx_hold = 0;
+      while (rtx_session != s) cycle();
+      rtx_hold = 1;
+      if (rtx_rec != model.recs[s][3]) fail("the go-back did not resume at the fourth record");
+      ack_to(s, model.recs[s][4].end_seq());
+      run_for(80);
+      if (!room_from(s, 3)) fail("a record was reclaimed while its resend was out");
+      rtx_note_hold = 0;
+      wait_room(s, 5, 100, "note of the resend under an ACK");
+      if (!vif.rtx_busy[s]) fail("the go-back ended with its last record to go");
+      if (rtx_log.size() != 2 || rtx_log[1].seq != model.recs[s][3].seq) begin
+        fail("the second resend is not the fourth record");
+      end
+
+      // End the go-back
+      cycle();
+      ack_to(s, model.nxt[s]);
+      rtx_hold = 0;
+      wait_rtx_idle(s, 1000);
+      if (rtx_log.size() != 2) fail("a record was resent after the full ACK");
+      drain();
+      ack_all_and_settle();
+    endtask
+
     task automatic run();
-      if (test == "timers" || test == "timers_random" || test == "spec") begin
+      if (test == "timers" || test == "timers_random" || test == "spec" || test == "goback_room")
+      begin
         vif.cfg = '0;
         vif.cfg.rto_init = (test == "timers_random") ? 16'd20 : 16'd3;
         vif.cfg.rto_max = (test == "timers_random") ? 16'd160 : 16'd12;
@@ -2068,6 +2176,7 @@ package tb_rtx_pkg;
         "reset":       test_reset();
         "timers":      test_timers();
         "spec":        test_spec();
+        "goback_room": test_goback_room();
         "timers_random": begin
           timers_on = 1;
           for (int s = 0; s < NUM_SESSIONS; s++) begin
