@@ -341,6 +341,12 @@ TIME_WAIT timer, and the rules below follow the TCP page (:doc:`tcp`):
        ``advanced`` and ``dup3`` clear).
      - ``TMR_TIME_WAIT``.
 
+The start value is computed once a cycle, from the backoff count of the
+sessions whose timers start in that cycle. Timers of several sessions can start
+together only with equal backoff counts, and an assertion checks it. In
+``yl_toe`` a timer starts only when the send port moves ``snd_nxt``, which it
+does for one session a cycle.
+
 A walk reads one record at a time and skips a record that ``snd_una`` already
 covers. A record that ``snd_una`` comes to cover while it is offered on
 ``rtx_req_o`` is withdrawn. The walk then goes on with the next record, or

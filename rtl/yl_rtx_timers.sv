@@ -79,6 +79,7 @@ module yl_rtx_timers
   logic     [NumSessions-1:0] wait_hit;
   logic     [NumSessions-1:0] note_hit;
   logic     [NumSessions-1:0] expire;
+  logic     [NumSessions-1:0] start;
 
   // Event drains
   logic     [NumSessions-1:0] tmr_pick;
@@ -143,15 +144,27 @@ module yl_rtx_timers
     end
   end
 
+  // Timeout of the sessions whose timers start in this cycle. At the top only the send port
+  // starts a timer, so one session starts a cycle. Sessions that start together must share
+  // their backoff count, which a_start_backoff checks.
+  logic  [3:0] start_backoff;
+  time_t       start_rto;
+
+  always_comb begin
+    start_backoff = '0;
+    for (int s = 0; s < NumSessions; s++) begin
+      start_backoff |= start[s] ? backoff_q[s] : '0;
+    end
+  end
+
+  assign start_rto = backoff_rto(cfg_i.rto_init, cfg_i.rto_max, start_backoff);
+
   // Timer of every session
   for (genvar s = 0; s < NumSessions; s++) begin : g_timer
-    logic  outstanding;
-    logic  synced;
-    logic  in_wait;
-    logic  starved;
-    time_t start_rto;
-
-    assign start_rto = backoff_rto(cfg_i.rto_init, cfg_i.rto_max, backoff_q[s]);
+    logic outstanding;
+    logic synced;
+    logic in_wait;
+    logic starved;
 
     assign in_wait = status_i[s].state == TCP_TIME_WAIT;
     assign synced = (status_i[s].state != TCP_CLOSED) && (status_i[s].state != TCP_SYN_SENT);
@@ -164,6 +177,11 @@ module yl_rtx_timers
                      (status_i[s].snd_una == status_i[s].snd_nxt) &&
                      ((unsent_valid_i[s] && ({16'd0, unsent_len_i[s]} > status_i[s].snd_wnd)) ||
                       wnd_refused_i[s]);
+
+    // Flag the branch below that starts the retransmission timer
+    assign start[s] = !open_hit[s] && !(in_wait && (!in_wait_q[s] || wait_hit[s])) &&
+                      !wait_q[s] && !ack_hit[s] && outstanding && !limit_q[s] &&
+                      (!run_q[s] || probe_q[s]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -307,6 +325,8 @@ module yl_rtx_timers
 
     assign rtx_busy_o[s] = back_pend_q[s] || fast_pend_q[s] || on_wire_q[s] ||
                            ((walk_q != WalkIdle) && (walk_session_q == session_t'(s)));
+
+    `YL_ASSERT(a_start_backoff, start[s] |-> (backoff_q[s] == start_backoff), clk_i, rst_ni)
   end
 
   // Drain timer expiries, retry limit first. A repeated FIN in this cycle takes back the
