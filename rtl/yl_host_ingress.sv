@@ -542,7 +542,7 @@ module yl_host_ingress
           session: k2_q.session,
           seq: k2_q.seq,
           len: k2_q.len,
-          sum: csum_add(acc_q[31:16], acc_q[15:0])
+          sum: csum_fold(acc_q)
       };
       finish_q.valid <= finish;
       finish_q.session <= k2_q.session;

@@ -452,6 +452,11 @@ package yl_pkg;
     return plain[16] ? plus_one : plain[15:0];
   endfunction
 
+  // Fold an integer sum of up to 32 bits to 16
+  function automatic csum_t csum_fold(logic [31:0] value);
+    return csum_add(value[31:16], value[15:0]);
+  endfunction
+
   // Wrapping sequence compare, a before b
   function automatic logic seq_lt(seq_t a, seq_t b);
     return $signed(seq_t'(a - b)) < 0;

@@ -107,10 +107,4 @@ package yl_spec_pkg;
     return {sum, carry[14:0], carry[15]};
   endfunction
 
-
-  // Fold a wide integer sum to 16 bits
-  function automatic csum_t fold24(logic [23:0] value);
-    return csum_add(value[15:0], csum_t'(value[23:16]));
-  endfunction
-
 endpackage

@@ -256,8 +256,8 @@ module yl_spec_tpl
       acc_base_q <= acc_base_q + AccW'(part_base_q);
     end
     if (state_q == TplFold) begin
-      fold_sum_q  <= fold24(acc_sum_q);
-      fold_base_q <= fold24(acc_base_q);
+      fold_sum_q  <= csum_fold(32'(acc_sum_q));
+      fold_base_q <= csum_fold(32'(acc_base_q));
     end
   end
 
