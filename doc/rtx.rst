@@ -370,6 +370,26 @@ that still waits for ``tmr_evt_o``. An expiry that has already left on
 ``tmr_evt_o`` is dropped by ``yl_tcp_state``, which drops a TIME_WAIT expiry
 arriving in the cycle it applies the repeated FIN or in the next one.
 
+Countdowns instead of a timer wheel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements name an RTO timer wheel. The unit keeps one countdown per
+session instead, and all 32 countdowns move on the same ``tick_i``. A wheel
+files every running timer in the slot of its deadline and serves one slot a
+tick. It needs a list per slot in a RAM, an unlink and a relink whenever a
+timer restarts, which an ACK can cause in every cycle, and a cycle per session
+to drain a slot that many deadlines share. The countdowns give every expiry on
+its own tick, whatever the other sessions do, and no logic walks a list.
+
+The countdowns cost 24,668 of the 41,972 cells of ``yl_rtx_timers``, 1,536 of
+them flip-flops. The figure counts the counters together with the timeout
+registers that reload them (the current RTO and the probe timeout of every
+session). It comes from a generic Yosys synthesis of the unit alone
+(``synth -flatten``, cells of the Yosys gate library, not ASAP7 cells), run
+once as shipped and once on a copy whose expiry follows ``tick_i`` alone, which
+removes the counters and their registers. No make target runs this
+comparison.
+
 Retransmit queue
 ~~~~~~~~~~~~~~~~
 
