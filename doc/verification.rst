@@ -52,8 +52,8 @@ cycle out of reset.
    * - ``dv/top/tb_toe_test_pkg.sv``
      - the test class, its helpers and the end-to-end tests
    * - ``dv/top/tb_toe_*_tests.svh``
-     - the speculative path, review case, retransmission, lossy peer and
-       reset tests, included in the test class
+     - the speculative path, review case, retransmission, lossy peer, reset
+       and interface boundary tests, included in the test class
    * - ``dv/top/tb_toe.sv``
      - top module ``tb_toe``: clock, tick every 100 cycles, watchdog, ``yl_toe``
    * - ``dv/scripts/check_pcap.py``, ``dv/top/post_check``
@@ -540,6 +540,51 @@ Retransmission and timer tests
      - the retry limit reached with the speculative frame on the wire, its
        /S/ at several offsets before the expiry tick: the frame ends with /E/
        after the expiry and before its last payload word (DR-7)
+
+Interface boundary tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of these tests places two requests exactly on a boundary that
+:doc:`interface` gives, and one cycle or more either side, and checks the
+outcome stated there. A test fails when one of its offsets could not be
+placed. In the kill tests the exchange peer takes a whole frame of the killed
+session like any other, and it must accept the engine's RST (sequence equal
+to its ``rcv_nxt``), so a frame that completes must be committed and one that
+ends with /E/ must not be.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``kill_commit_point_abort``
+     - the kill cycle of an ABORT (measured on two frames it cuts) at the
+       commit point, one and two cycles before and after it: abort word and
+       ``strat_disarm_o`` in ``k + 1`` or a committed frame, the RST sequence,
+       ``SND_NXT``, RESET and ARM_REFUSED
+   * - ``kill_commit_point_retry_limit``
+     - the commit point 4 to 7 cycles after the expiry tick of a retry-limit
+       kill (kill cycle ``n + 5``), with the same checks
+   * - ``rst_commit_point_boundary``
+     - the commit point 3 to 7 cycles after the last FCS byte of a peer RST,
+       with the abort word in ``c + 5`` or ``c + 6``, or a committed frame
+   * - ``commit_at_reservation_lapse``
+     - a COMMIT from ``L - 1`` to ``L + 3`` with an order of another session
+       waiting: /S/ in ``t + 2`` up to ``L + 1``, no other /S/ before
+       ``L + 3``, and the waiting frame first when it was granted before the
+       COMMIT
+   * - ``cancel_in_kill_cycle``
+     - a CANCEL in ``k - 1``, ``k`` and ``k + 1`` of a retry-limit kill, with
+       the frame armed and on the wire: its answer, the abort word, and a
+       ``strat_disarm_o`` pulse and ARM_REFUSED only when the kill came first
+   * - ``rto_tick_commit_point``
+     - the RTO expiry tick 1 cycle before, at, and 1 and 2 cycles after the
+       commit point, the frame in the go-back only from ``p + 1``
+   * - ``order_room_during_go_back``
+     - ACKs of one and two records that a go-back has already resent: ROOM
+       follows the ACK, and an order sent while the go-back is still on the
+       wire is taken
 
 Lossy peer tests
 ~~~~~~~~~~~~~~~~

@@ -87,6 +87,9 @@ package tb_toe_env_pkg;
     int          last_tx_session = -1;
     toe_segment  tx_note_queue[$];
 
+    // The peer must accept every RST of a kill, a whole speculative frame before it counting as taken
+    bit          rst_peer_check;
+
     // Sessions whose TCP behaviour a test checks itself, with their m_rx beats
     bit          own_checks[NUM_SESSIONS];
     mailbox #(yl_rx_beat) own_rx = new();
@@ -243,6 +246,7 @@ package tb_toe_env_pkg;
       s.syn_frames    = 0;
       s.expect_rst    = 0;
       s.rst_seq_alt_valid = 0;
+      s.killed_whole_valid = 0;
       s.fast_rtx_allowed = 0;
       s.goback_next   = -1;
       s.peer_state    = PEER_LISTEN;
@@ -1137,6 +1141,7 @@ package tb_toe_env_pkg;
         if (s.rst_seq_alt_valid && f.seq == s.rst_seq_alt) hit("tx RST after a killed frame's commit point");
         else if (f.seq != s.snd_nxt) error($sformatf("%s: RST sequence, expected %08x", tag, s.snd_nxt));
         else if (s.rst_seq_alt_valid) hit("tx RST before a killed frame's commit point");
+        if (rst_peer_check) peer_take_rst(s, f, tag);
         s.rst_seq_alt_valid = 0;
         s.expect_rst = 0;
         s.peer_state = PEER_CLOSED;
@@ -1150,6 +1155,37 @@ package tb_toe_env_pkg;
         check_pure_ack(s, f, item, tag);
       end else begin
         error({tag, ": unexpected flags or payload"});
+      end
+    endfunction
+
+    // RFC 5961 peer: an RST resets the connection only at rcv_nxt, so a killed frame the peer took whole
+    // must have been committed, and the RST must follow it
+    function void peer_take_rst(toe_session s, yl_frame f, string tag);
+      if (s.link != null || s.peer_state == PEER_CLOSED) return;
+      if (f.seq != s.peer_rcv_nxt) begin
+        error($sformatf("%s: the peer's rcv_nxt is %08x, so it drops this RST and keeps the connection open%s", tag,
+                        s.peer_rcv_nxt, s.killed_whole_valid ?
+                        $sformatf(" (it took the whole speculative frame at %08x)", s.killed_whole_seq) : ""));
+        s.killed_whole_valid = 0;
+        return;
+      end
+      hit("tx RST accepted by the peer");
+      if (!s.killed_whole_valid) return;
+
+      // The frame was committed in the kill cycle
+      begin
+        toe_segment segment;
+        segment            = new();
+        segment.seq        = s.killed_whole_seq;
+        segment.data       = s.killed_whole_data;
+        segment.committed  = now_cycle();
+        segment.first_sent = now_cycle();
+        s.segments.push_back(segment);
+        s.next_unsent = s.segments.size();
+        s.commit_tail = s.killed_whole_seq + s.killed_whole_data.size();
+        s.snd_nxt     = s.commit_tail;
+        s.killed_whole_valid = 0;
+        hit("tx RST after a whole killed frame, accepted by the peer");
       end
     endfunction
 
@@ -2150,8 +2186,8 @@ package tb_toe_env_pkg;
                           cycle, spec.kill_from, spec.kill_to));
         hit("spec frame completed after a kill");
 
-        // A kill later than this cycle finds snd_nxt advanced, one in this cycle does not
-        if (s.expect_rst && spec.kill_to > cycle) begin
+        // A kill in this cycle or later commits the frame first, so its RST follows the frame
+        if (s.expect_rst && spec.kill_to >= cycle) begin
           s.rst_seq_alt_valid = 1;
           s.rst_seq_alt       = s.snd_nxt + spec.shape.length;
         end
@@ -2487,7 +2523,19 @@ package tb_toe_env_pkg;
       if (f.tcp_csum == 0) hit("tx TCP checksum 0x0000");
       if (frame.shape.length % 2) hit("tx speculative frame of odd length");
       if (frame.segment != null) frame.segment.data = f.payload;
-      if (frame.killed || s.state == TCP_CLOSED) return;
+      if (frame.killed || s.state == TCP_CLOSED) begin
+        // The peer cannot tell a killed frame from any other, so it takes it when it is in order
+        if (rst_peer_check && frame.segment == null && s.link == null && s.peer_state != PEER_CLOSED &&
+            f.seq == s.peer_rcv_nxt) begin
+          foreach (f.payload[i]) s.peer_received.push_back(f.payload[i]);
+          s.peer_rcv_nxt       += f.payload.size();
+          s.killed_whole_valid  = 1;
+          s.killed_whole_seq    = f.seq;
+          s.killed_whole_data   = f.payload;
+          hit("tx whole speculative frame of a killed session");
+        end
+        return;
+      end
       if (!s.ack_valid || seq_before(s.last_ack, f.ack)) s.last_ack = f.ack;
       s.ack_valid = 1;
       if (s.link != null) return;

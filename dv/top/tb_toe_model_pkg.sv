@@ -156,6 +156,11 @@ package tb_toe_model_pkg;
     bit         rst_seq_alt_valid;
     bit [31:0]  rst_seq_alt;
 
+    // Whole speculative frame of a killed session that the peer took, committed once the RST follows it
+    bit         killed_whole_valid;
+    bit [31:0]  killed_whole_seq;
+    bytes_t     killed_whole_data;
+
     function new(int unsigned index);
       this.index = index;
     endfunction

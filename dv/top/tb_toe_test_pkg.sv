@@ -46,6 +46,7 @@ package tb_toe_test_pkg;
           if (!found) run_rtx_test(name, found);
           if (!found) run_peer_test(name, found);
           if (!found) run_reset_test(name, found);
+          if (!found) run_boundary_test(name, found);
           if (!found) env.error({"unknown test ", name});
         end
       endcase
@@ -850,5 +851,8 @@ package tb_toe_test_pkg;
 
     // Reset and host periphery tests
     `include "tb_toe_reset_tests.svh"
+
+    // Interface boundary tests
+    `include "tb_toe_boundary_tests.svh"
   endclass
 endpackage
