@@ -141,6 +141,10 @@ A single test can also be run by hand from the repository root after a build:
      - print every frame, order verdict and peer segment as it is checked
    * - ``+trace_lanes``
      - print every non-idle transmit word
+   * - ``+rst_peer_check``
+     - the exchange peer takes a whole frame of a killed session and accepts
+       only an RST at its ``rcv_nxt`` (always on in the kill tests of
+       `Interface boundary tests`_)
 
 A test prints a line at each phase, its measured figures and its cover
 counts. It ends with ``TEST PASSED`` or with ``TEST FAILED:`` and the count

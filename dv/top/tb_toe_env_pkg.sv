@@ -113,6 +113,7 @@ package tb_toe_env_pkg;
       end
       if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
       trace = $test$plusargs("trace");
+      rst_peer_check = $test$plusargs("rst_peer_check");
       tx_pcap  = new({outdir, "/tx.pcap"});
       rx_pcap  = new({outdir, "/rx.pcap"});
       rx_notes = $fopen({outdir, "/rx_faults.txt"}, "w");
