@@ -1,12 +1,12 @@
 # Scheduler waiting bounds at two sessions
 
 [options]
-mode bmc
-depth 34
+mode prove
+depth 8
 timeout 600
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D WAIT_BOUNDS -I rtl yl_pkg.sv yl_tx_sched.sv tx_sched_formal.sv --top tx_sched_formal

@@ -1,39 +1,37 @@
-// Scheduler proof wrapper, two sessions
+// Scheduler proof wrapper
 
 module tx_sched_formal
   import yl_pkg::*;
-(
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic         [1:0] data_req_i,
-    input logic         [1:0] ctl_req_i,
-    input ctl_kind_e          ctl_kind_0_i,
-    input ctl_kind_e          ctl_kind_1_i,
-    input sess_status_t       status_0_i,
-    input sess_status_t       status_1_i,
-    input len_t               unsent_len_0_i,
-    input len_t               unsent_len_1_i,
-    input csum_t              unsent_sum_0_i,
-    input csum_t              unsent_sum_1_i,
-    input logic               rtx_req_valid_i,
-    input tx_desc_t           rtx_req_i,
-    input logic               prep_delay_i,
-    input seq_t               frame_ack_i,
-    input logic               start_ok_next_i,
-    input logic               tx_end_i,
-    input logic               spec_armed_i,
-    input logic               spec_reserve_i,
-    input logic               spec_go_i,
-    input logic               spec_ack_hold_i,
-    input logic               spec_session_i,
-    input logic               kill_valid_i,
-    input logic               kill_session_i
+#(
+    parameter int unsigned NumSessions = 2,
+    parameter int unsigned FrameLenW   = 3
+) (
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic         [NumSessions-1:0]      data_req_i,
+    input logic         [NumSessions-1:0]      ctl_req_i,
+    input logic         [NumSessions-1:0][2:0] ctl_kind_i,
+    input sess_status_t [NumSessions-1:0]      status_i,
+    input len_t         [NumSessions-1:0]      unsent_len_i,
+    input csum_t        [NumSessions-1:0]      unsent_sum_i,
+    input logic                                rtx_req_valid_i,
+    input tx_desc_t                            rtx_req_i,
+    input logic                                prep_delay_i,
+    input seq_t                                frame_ack_i,
+    input logic                                start_ok_next_i,
+    input logic         [  FrameLenW-1:0]      frame_len_i,
+    input logic                                spec_armed_i,
+    input logic                                spec_reserve_i,
+    input logic                                spec_go_i,
+    input logic                                spec_ack_hold_i,
+    input session_t                            spec_session_i,
+    input logic                                kill_valid_i,
+    input session_t                            kill_session_i
 );
 
-  localparam int unsigned NumSessions = 2;
   localparam int unsigned AgeLimit = 2;
   localparam int unsigned ClassBound = AgeLimit + 2;
-  localparam int unsigned SessionBound = 2 * ClassBound + 1;
+  localparam int unsigned SessionBound = NumSessions * ClassBound + NumSessions - 1;
   localparam int unsigned Settle = 4;
 
   sess_status_t                   status        [NumSessions];
@@ -59,25 +57,22 @@ module tx_sched_formal
           reserve: spec_reserve_i,
           go: spec_go_i,
           ack_hold: spec_ack_hold_i,
-          session: session_t'(spec_session_i),
+          session: spec_session_i,
           seq: '0,
           len: '0,
           sum: '0
       };
-  assign kill = '{valid: kill_valid_i, session: session_t'(kill_session_i)};
+  assign kill = '{valid: kill_valid_i, session: kill_session_i};
 
-  assign status[0]     = status_0_i;
-  assign status[1]     = status_1_i;
-  assign ctl_kind[0]   = ctl_kind_0_i;
-  assign ctl_kind[1]   = ctl_kind_1_i;
+  for (genvar s = 0; s < NumSessions; s++) begin : g_inputs
+    assign status[s]     = status_i[s];
+    assign ctl_kind[s]   = ctl_kind_e'(ctl_kind_i[s]);
+    assign unsent_len[s] = unsent_len_i[s];
+    assign unsent_sum[s] = unsent_sum_i[s];
+  end
 
   // Leave the SYN_SENT answer out, its RST is no kill
   assign no_answer_seq = '{default: '0};
-
-  assign unsent_len[0] = unsent_len_0_i;
-  assign unsent_len[1] = unsent_len_1_i;
-  assign unsent_sum[0] = unsent_sum_0_i;
-  assign unsent_sum[1] = unsent_sum_1_i;
 
   yl_tx_sched #(
       .NumSessions(NumSessions),
@@ -126,23 +121,26 @@ module tx_sched_formal
 
   // Builder and MAC models, the builder drops a frame of the armed session but a pure ACK
   // decided while ack_hold was low
-  logic     slot_busy_q;
-  session_t slot_session_q;
-  logic     slot_rst_q;
-  logic     slot_ack_q;
-  logic     wire_busy_q;
-  logic     past_valid_q;
-  logic     hs;
-  logic     ord_start;
-  logic     drop;
+  logic                     slot_busy_q;
+  session_t                 slot_session_q;
+  logic                     slot_rst_q;
+  logic                     slot_ack_q;
+  logic                     wire_busy_q;
+  logic     [FrameLenW-1:0] wire_left_q;
+  logic                     frame_end;
+  logic                     past_valid_q;
+  logic                     hs;
+  logic                     ord_start;
+  logic                     drop;
 
-  assign hs         = prep_valid && prep_ready;
-  assign ord_start  = tx_start && !tx_start_spec;
+  assign hs = prep_valid && prep_ready;
+  assign ord_start = tx_start && !tx_start_spec;
   assign drop       = slot_busy_q && spec.armed && spec.session == slot_session_q && !ord_start
                    && (spec.ack_hold || !slot_ack_q);
   assign prep_ready = !slot_busy_q;
-  assign prep_done  = slot_busy_q && !prep_delay_i && !drop;
-  assign tx_end     = '{valid: tx_end_i, aborted: 1'b0};
+  assign prep_done = slot_busy_q && !prep_delay_i && !drop;
+  assign frame_end = wire_busy_q && wire_left_q == '0;
+  assign tx_end = '{valid: frame_end, aborted: 1'b0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,6 +149,7 @@ module tx_sched_formal
       slot_rst_q     <= 1'b0;
       slot_ack_q     <= 1'b0;
       wire_busy_q    <= 1'b0;
+      wire_left_q    <= '0;
       past_valid_q   <= 1'b0;
     end else begin
       past_valid_q <= 1'b1;
@@ -162,19 +161,27 @@ module tx_sched_formal
       end else if (ord_start || drop) begin
         slot_busy_q <= 1'b0;
       end
-      if (tx_start) wire_busy_q <= 1'b1;
-      else if (tx_end_i) wire_busy_q <= 1'b0;
+
+      // End each frame 1 to 2**FrameLenW cycles after its start, the length chosen freely
+      if (tx_start) begin
+        wire_busy_q <= 1'b1;
+        wire_left_q <= frame_len_i;
+      end else if (frame_end) begin
+        wire_busy_q <= 1'b0;
+      end else if (wire_busy_q) begin
+        wire_left_q <= wire_left_q - FrameLenW'(1);
+      end
     end
   end
 
   // Requests stay up until served, the retransmit head drops after a pop
-  logic     [1:0] data_req_q;
-  logic     [1:0] ctl_req_q;
-  logic           rtx_valid_q;
-  logic           rtx_pop_q;
-  tx_desc_t       rtx_req_q;
-  logic     [1:0] data_note;
-  logic     [1:0] ctl_note;
+  logic     [NumSessions-1:0] data_req_q;
+  logic     [NumSessions-1:0] ctl_req_q;
+  logic                       rtx_valid_q;
+  logic                       rtx_pop_q;
+  tx_desc_t                   rtx_req_q;
+  logic     [NumSessions-1:0] data_note;
+  logic     [NumSessions-1:0] ctl_note;
 
   for (genvar s = 0; s < NumSessions; s++) begin : g_note
     assign data_note[s] = tx_note.valid && tx_note.session == session_t'(s) && tx_note.cls == CLS_DATA;
@@ -182,23 +189,23 @@ module tx_sched_formal
   end
 
   // Speculative request history and killed sessions
-  logic     [2:0] armed_q;
-  session_t       armed_session_q[3];
-  logic           reserve_q;
-  logic           go_ok_q;
-  logic           go_q;
-  logic     [2:0] ack_free_q;
-  logic     [1:0] killed_q;
-  logic     [1:0] killed_old_q;
-  logic     [1:0] kill_now;
-  logic     [1:0] rst_started_q;
-  logic     [1:0] rst_noted_q;
-  logic     [1:0] busy_data_q;
-  logic           rtx_offered_q;
-  logic           wire_spec_q;
-  logic           spec_on_q;
-  logic     [2:0] spec_tail_q;
-  session_t       spec_sess_q;
+  logic     [            2:0] armed_q;
+  session_t                   armed_session_q[3];
+  logic                       reserve_q;
+  logic                       go_ok_q;
+  logic                       go_q;
+  logic     [            2:0] ack_free_q;
+  logic     [NumSessions-1:0] killed_q;
+  logic     [NumSessions-1:0] killed_old_q;
+  logic     [NumSessions-1:0] kill_now;
+  logic     [NumSessions-1:0] rst_started_q;
+  logic     [NumSessions-1:0] rst_noted_q;
+  logic     [NumSessions-1:0] busy_data_q;
+  logic                       rtx_offered_q;
+  logic                       wire_spec_q;
+  logic                       spec_on_q;
+  logic     [            2:0] spec_tail_q;
+  session_t                   spec_sess_q;
 
   for (genvar s = 0; s < NumSessions; s++) begin : g_kill
     assign kill_now[s] = kill.valid && kill.session == session_t'(s);
@@ -238,16 +245,17 @@ module tx_sched_formal
 
       // One speculative frame at a time, from its start to its end
       if (tx_start) wire_spec_q <= tx_start_spec;
-      spec_tail_q <= {spec_tail_q[1:0], tx_end_i && wire_spec_q};
+      spec_tail_q <= {spec_tail_q[1:0], frame_end && wire_spec_q};
       if (tx_start_spec) begin
         spec_on_q   <= 1'b1;
         spec_sess_q <= spec.session;
-      end else if (tx_end_i && wire_spec_q) begin
+      end else if (frame_end && wire_spec_q) begin
         spec_on_q <= 1'b0;
       end
       if (rtx_req_pop) busy_data_q[rtx_req_q.session] <= 1'b1;
       if (hs && prep_desc.cls inside {CLS_DATA, CLS_RTX}) busy_data_q[prep_desc.session] <= 1'b1;
-      if (tx_note.valid && tx_note.cls inside {CLS_DATA, CLS_RTX}) busy_data_q[tx_note.session] <= 1'b0;
+      if (tx_note.valid && tx_note.cls inside {CLS_DATA, CLS_RTX})
+        busy_data_q[tx_note.session] <= 1'b0;
       if (tx_note.valid && tx_note.cls == CLS_CTRL && tx_note.kind == CTL_RST) begin
         rst_noted_q[tx_note.session] <= 1'b1;
       end
@@ -278,8 +286,9 @@ module tx_sched_formal
       assume (!(rtx_valid_q && rtx_req_i != rtx_req_q));
       assume (!(rtx_pop_q && rtx_req_valid_i));
       assume (!(start_ok_next_i && wire_busy_q));
-      assume (!(tx_end_i && (!wire_busy_q || tx_start)));
       assume (rtx_req_i.session < session_t'(NumSessions));
+      assume (spec.session < session_t'(NumSessions));
+      assume (kill.session < session_t'(NumSessions));
 
       // Arms follow the arm checks: a session with data or a retransmission pending is refused,
       // and the check pipeline leaves two cycles between a disarm and the next arm
@@ -312,102 +321,326 @@ module tx_sched_formal
     end
   end
 
-  // Shadow state: frames granted and not yet ended, waits counted in decisions
-  logic [1:0] granted_q;
-  logic [3:0] data_run_q        [NumSessions];
-  logic [3:0] ctl_run_q         [NumSessions];
-  logic [4:0] data_wait_q       [NumSessions];
-  logic [4:0] ctl_wait_q        [NumSessions];
-  logic [1:0] data_ready;
-  logic [1:0] ctl_ready;
-  logic       hs_data;
-  logic       hs_ctl;
-  logic [4:0] data_class_wait_q;
-  logic [4:0] ctl_class_wait_q;
+  // Frames handed to the builder and not yet noted or dropped
+  logic [NumSessions-1:0] granted_q;
 
-  assign hs_data = hs && prep_desc.cls == CLS_DATA;
-  assign hs_ctl  = hs && prep_desc.cls == CLS_CTRL;
+  for (genvar s = 0; s < NumSessions; s++) begin : g_granted
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        granted_q[s] <= 1'b0;
+      end else if (hs && prep_desc.session == session_t'(s)) begin
+        granted_q[s] <= 1'b1;
+      end else if (tx_note.valid && tx_note.session == session_t'(s) && tx_note.cls != CLS_SPEC) begin
+        granted_q[s] <= 1'b0;
+      end else if (drop && slot_session_q == session_t'(s)) begin
+        granted_q[s] <= 1'b0;
+      end
+    end
 
-  for (genvar s = 0; s < NumSessions; s++) begin : g_shadow
-    logic data_waiting;
-    logic ctl_waiting;
-    logic served;
+    // Never a second frame for a session before the note of its first
+    always_comb begin
+      if (rst_ni && past_valid_q) begin
+        assert (!(hs && prep_desc.session == session_t'(s) && granted_q[s]));
+        assert (!(granted_q[s] && !in_flight[s]));
+      end
+    end
+  end
 
-    logic armed_here;
-    logic killed_here;
+`ifdef WAIT_BOUNDS
+  // Waiting requests, seen at the ports. A request waits while it is up and nothing of its
+  // session is held back, granted or on the wire as the armed frame. The pure ACK of the armed
+  // session waits while ack_hold is low.
+  logic      [NumSessions-1:0] armed_now;
+  logic      [NumSessions-1:0] spec_here;
+  logic      [NumSessions-1:0] killed_here;
+  logic      [NumSessions-1:0] data_waiting;
+  logic      [NumSessions-1:0] ctl_waiting;
+  logic                        rtx_waiting;
+  logic      [NumSessions-1:0] data_ready;
+  logic      [NumSessions-1:0] ctl_ready;
+  logic                        rtx_ready;
+  logic      [            2:0] data_run_q   [NumSessions];
+  logic      [            2:0] ctl_run_q    [NumSessions];
+  logic      [            2:0] rtx_run_q;
+  ctl_kind_e                   ctl_kind_q   [NumSessions];
+  session_t                    rtx_session;
 
-    // Requests of the armed session and of a killed one, other than its RST, do not wait.
-    // Nor do those of a session whose speculative frame is in flight.
-    assign armed_here   = (spec.armed && spec.session == session_t'(s))
-                       || ((spec_on_q || spec_tail_q != '0) && spec_sess_q == session_t'(s));
-    assign killed_here  = killed_q[s] || kill_now[s];
-    assign data_waiting = data_req_i[s] && !granted_q[s] && !armed_here && !killed_here;
-    assign ctl_waiting  = ctl_req_i[s] && !granted_q[s] && !armed_here
-                       && !(killed_here && ctl_kind[s] != CTL_RST);
-    assign served        = hs && prep_desc.session == session_t'(s);
-    assign data_ready[s] = data_run_q[s] >= 4'(Settle);
-    assign ctl_ready[s]  = ctl_run_q[s] >= 4'(Settle);
+  for (genvar s = 0; s < NumSessions; s++) begin : g_waiting
+    assign armed_now[s] = spec.armed && spec.session == session_t'(s);
+    assign spec_here[s] = (spec_on_q || spec_tail_q != '0) && spec_sess_q == session_t'(s);
+    assign killed_here[s] = killed_q[s] || kill_now[s];
+    assign data_waiting[s] = data_req_i[s] && !granted_q[s] && !armed_now[s] && !spec_here[s]
+                          && !killed_here[s];
+    assign ctl_waiting[s] = ctl_req_i[s] && ctl_kind[s] == ctl_kind_q[s] && !granted_q[s]
+                         && !(armed_now[s] && (spec.ack_hold || ctl_kind[s] != CTL_ACK))
+                         && !spec_here[s] && !(killed_here[s] && ctl_kind[s] != CTL_RST);
+  end
+
+  assign rtx_session = rtx_req_i.session;
+  assign rtx_waiting = rtx_req_valid_i && !granted_q[rtx_session] && !armed_now[rtx_session]
+                    && !spec_here[rtx_session] && !killed_here[rtx_session];
+
+  // Ready once waiting for Settle cycles in a row, the latency from a request to a pick
+  for (genvar s = 0; s < NumSessions; s++) begin : g_ready
+    assign data_ready[s] = data_waiting[s] && data_run_q[s] == 3'(Settle);
+    assign ctl_ready[s]  = ctl_waiting[s] && ctl_run_q[s] == 3'(Settle);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        granted_q[s]   <= 1'b0;
-        data_run_q[s]  <= '0;
-        ctl_run_q[s]   <= '0;
-        data_wait_q[s] <= '0;
-        ctl_wait_q[s]  <= '0;
+        data_run_q[s] <= '0;
+        ctl_run_q[s]  <= '0;
+        ctl_kind_q[s] <= CTL_ACK;
       end else begin
-        if (served) granted_q[s] <= 1'b1;
-        else if (tx_note.valid && tx_note.session == session_t'(s) && tx_note.cls != CLS_SPEC)
-          granted_q[s] <= 1'b0;
-        else if (drop && slot_session_q == session_t'(s)) granted_q[s] <= 1'b0;
-
-        data_run_q[s] <= !data_waiting ? '0 : data_ready[s] ? data_run_q[s] : data_run_q[s] + 4'd1;
-        ctl_run_q[s]  <= !ctl_waiting ? '0 : ctl_ready[s] ? ctl_run_q[s] : ctl_run_q[s] + 4'd1;
-
-        // A wait ends only with a frame of the same class for the session
-        if (served && hs_data) data_wait_q[s] <= '0;
-        else if (hs && data_ready[s] && data_wait_q[s] != 5'd31)
-          data_wait_q[s] <= data_wait_q[s] + 5'd1;
-        if (served && hs_ctl) ctl_wait_q[s] <= '0;
-        else if (hs && ctl_ready[s] && ctl_wait_q[s] != 5'd31)
-          ctl_wait_q[s] <= ctl_wait_q[s] + 5'd1;
-      end
-    end
-
-    // Never a second grant before the note, and a bounded wait for every request
-    always_comb begin
-      if (rst_ni && past_valid_q) begin
-`ifdef WAIT_BOUNDS
-        assert (data_wait_q[s] <= 5'(SessionBound));
-        assert (ctl_wait_q[s] <= 5'(SessionBound));
-`else
-        assert (!(served && granted_q[s]));
-        assert (!(granted_q[s] && !in_flight[s]));
-`endif
+        ctl_kind_q[s] <= ctl_kind[s];
+        if (!data_waiting[s]) data_run_q[s] <= '0;
+        else if (data_run_q[s] != 3'(Settle)) data_run_q[s] <= data_run_q[s] + 3'd1;
+        if (!ctl_waiting[s]) ctl_run_q[s] <= '0;
+        else if (ctl_run_q[s] != 3'(Settle)) ctl_run_q[s] <= ctl_run_q[s] + 3'd1;
       end
     end
   end
 
-  // Class waits, counted while the class has a request ready
+  assign rtx_ready = rtx_waiting && rtx_run_q == 3'(Settle);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      data_class_wait_q <= '0;
-      ctl_class_wait_q  <= '0;
-    end else begin
-      if (hs_data) data_class_wait_q <= '0;
-      else if (hs && data_ready != '0) data_class_wait_q <= data_class_wait_q + 5'd1;
-      if (hs_ctl) ctl_class_wait_q <= '0;
-      else if (hs && ctl_ready != '0) ctl_class_wait_q <= ctl_class_wait_q + 5'd1;
+      rtx_run_q <= '0;
+    end else if (!rtx_waiting) begin
+      rtx_run_q <= '0;
+    end else if (rtx_run_q != 3'(Settle)) begin
+      rtx_run_q <= rtx_run_q + 3'd1;
     end
   end
 
-`ifdef WAIT_BOUNDS
-  always_comb begin
-    if (rst_ni && past_valid_q) begin
-      assert (data_class_wait_q <= 5'(ClassBound));
-      assert (ctl_class_wait_q <= 5'(ClassBound));
+  // Waits counted in decisions. A decision is read from the scheduler by name, and it reaches
+  // the builder two cycles later.
+  logic           decide;
+  logic     [2:0] class_win;
+  logic     [2:0] class_has;
+  session_t       win_session;
+  logic     [2:0] class_ready;
+  logic     [2:0] class_wait_q[          3];
+  logic     [3:0] data_wait_q [NumSessions];
+  logic     [3:0] ctl_wait_q  [NumSessions];
+
+  assign decide      = u_dut.decide;
+  assign class_win   = u_dut.class_win;
+  assign class_has   = u_dut.class_has;
+  assign win_session = u_dut.win_session;
+  assign class_ready = {ctl_ready != '0, data_ready != '0, rtx_ready};
+
+  // A wait restarts when its request is not ready at a decision, and at a decision in a kill
+  // cycle, where the pick of the killed session is dropped without aging its class
+  for (genvar c = 0; c < 3; c++) begin : g_class_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        class_wait_q[c] <= '0;
+      end else if (decide) begin
+        if (class_win[c] || kill.valid || !class_ready[c]) class_wait_q[c] <= '0;
+        else if (class_wait_q[c] != '1) class_wait_q[c] <= class_wait_q[c] + 3'd1;
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (class_wait_q[c] <= 3'(ClassBound));
+      end
     end
   end
+
+  // Sessions that won the class during the current wait of each session
+  logic [NumSessions-1:0] data_passed_q[NumSessions];
+  logic [NumSessions-1:0] ctl_passed_q [NumSessions];
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_session_wait
+    logic data_won;
+    logic ctl_won;
+
+    assign data_won = class_win[1] && win_session == session_t'(s);
+    assign ctl_won  = class_win[2] && win_session == session_t'(s);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        data_wait_q[s]   <= '0;
+        ctl_wait_q[s]    <= '0;
+        data_passed_q[s] <= '0;
+        ctl_passed_q[s]  <= '0;
+      end else if (decide) begin
+        if (data_won || kill.valid || !data_ready[s]) begin
+          data_wait_q[s]   <= '0;
+          data_passed_q[s] <= '0;
+        end else begin
+          if (data_wait_q[s] != '1) data_wait_q[s] <= data_wait_q[s] + 4'd1;
+          if (class_win[1]) data_passed_q[s][win_session] <= 1'b1;
+        end
+        if (ctl_won || kill.valid || !ctl_ready[s]) begin
+          ctl_wait_q[s]   <= '0;
+          ctl_passed_q[s] <= '0;
+        end else begin
+          if (ctl_wait_q[s] != '1) ctl_wait_q[s] <= ctl_wait_q[s] + 4'd1;
+          if (class_win[2]) ctl_passed_q[s][win_session] <= 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (data_wait_q[s] <= 4'(SessionBound));
+        assert (ctl_wait_q[s] <= 4'(SessionBound));
+      end
+    end
+  end
+
+`ifndef BOUNDS_ONLY
+  // Induction invariants: the scheduler's own state against the shadow state
+  logic drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drop_q <= 1'b0;
+    else drop_q <= drop;
+  end
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_flight_inv
+    logic pending_here;
+    logic clearing_here;
+
+    assign pending_here = (u_dut.sel_q.valid && u_dut.sel_q.session == session_t'(s))
+                       || (u_dut.prep_valid_q && u_dut.prep_desc_q.session == session_t'(s));
+    assign clearing_here = u_dut.clear_valid_q && !u_dut.clear_spec_q
+                        && u_dut.clear_session_q == session_t'(s);
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (!pending_here || (u_dut.in_flight_q[s] && !granted_q[s]));
+        assert (!(slot_busy_q && slot_session_q == session_t'(s) && wire_busy_q && !wire_spec_q
+                  && u_dut.wire_desc_q.session == session_t'(s)));
+        assert (!granted_q[s] || u_dut.in_flight_q[s]);
+        assert (granted_q[s] == ((slot_busy_q && slot_session_q == session_t'(s))
+                                 || (wire_busy_q && !wire_spec_q
+                                     && u_dut.wire_desc_q.session == session_t'(s))));
+        assert (!u_dut.in_flight_q[s] || granted_q[s] || pending_here || clearing_here
+                || (drop_q && slot_session_q == session_t'(s)));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (u_dut.killed_q == killed_q);
+      assert (u_dut.wire_busy_q == wire_busy_q);
+      assert (u_dut.slot_full_q == (slot_busy_q || drop_q));
+      assert (!(slot_busy_q || drop_q) || u_dut.held_desc_q.session == slot_session_q);
+      assert (!slot_busy_q || granted_q[slot_session_q]);
+      assert (!(slot_busy_q && drop_q));
+      assert (!u_dut.sel_q.valid || (!u_dut.prep_valid_q && !slot_busy_q));
+      assert (!u_dut.prep_valid_q || !slot_busy_q);
+      assert (!wire_busy_q || wire_spec_q == (u_dut.wire_desc_q.cls == CLS_SPEC));
+      assert (!wire_busy_q || wire_spec_q || granted_q[u_dut.wire_desc_q.session]);
+      assert (!u_dut.spec_flight_q || u_dut.tx_start_spec_q
+              || ((spec_on_q || spec_tail_q[0]) && spec_sess_q == u_dut.spec_flight_session_q));
+      assert (spec_on_q == (wire_busy_q && wire_spec_q));
+      assert (!u_dut.sel_q.valid || u_dut.sel_q.cls != CLS_SPEC);
+      assert (!u_dut.prep_valid_q || u_dut.prep_desc_q.cls != CLS_SPEC);
+      assert (!u_dut.slot_full_q || u_dut.held_desc_q.cls != CLS_SPEC);
+      assert (!slot_busy_q || slot_ack_q == (u_dut.held_desc_q.cls == CLS_CTRL
+                                            && u_dut.held_desc_q.kind == CTL_ACK));
+      assert (!slot_busy_q || slot_rst_q == (u_dut.held_desc_q.cls == CLS_CTRL
+                                            && u_dut.held_desc_q.kind == CTL_RST));
+      assert (!u_dut.tx_start_q || !wire_busy_q);
+      assert (!u_dut.tx_start_spec_q || u_dut.tx_start_q);
+      assert (!(u_dut.tx_start_q && !u_dut.tx_start_spec_q) || slot_busy_q);
+      assert (spec_sess_q < session_t'(NumSessions));
+      assert (slot_session_q < session_t'(NumSessions));
+      assert (u_dut.spec_flight_session_q < session_t'(NumSessions));
+      assert (u_dut.wire_desc_q.session < session_t'(NumSessions));
+      assert (u_dut.held_desc_q.session < session_t'(NumSessions));
+      assert (u_dut.sel_q.session < session_t'(NumSessions));
+      assert (u_dut.prep_desc_q.session < session_t'(NumSessions));
+      assert (u_dut.clear_session_q < session_t'(NumSessions));
+      assert (u_dut.data_pick_q.session < session_t'(NumSessions));
+      assert (u_dut.ctl_pick_q.session < session_t'(NumSessions));
+      assert (u_dut.data_ptr_q <= session_t'(NumSessions));
+      assert (u_dut.ctl_ptr_q <= session_t'(NumSessions));
+      for (int c = 0; c < 3; c++) assert (u_dut.age_q[c] <= 2'(AgeLimit));
+    end
+  end
+
+  // Class waits against the scheduler's ages
+  logic [1:0] age[3];
+
+  assign age[0] = u_dut.age_q[0];
+  assign age[1] = u_dut.age_q[1];
+  assign age[2] = u_dut.age_q[2];
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (class_wait_q[0] <= 3'(age[0]));
+      assert (age[1] == 2'(AgeLimit) || class_wait_q[1] <= 3'(age[1]));
+      assert (class_wait_q[1] <= 3'(AgeLimit + 1));
+      assert (class_wait_q[1] != 3'(AgeLimit + 1) || age[0] == 2'd0
+              || (age[0] == 2'd1 && age[2] != 2'(AgeLimit)));
+      assert (age[2] == 2'(AgeLimit) || class_wait_q[2] <= 3'(age[2]));
+      assert (class_wait_q[2] != 3'(AgeLimit + 1) || age[0] == 2'd0 || age[1] == 2'd0);
+      assert (class_wait_q[2] != 3'(AgeLimit + 2)
+              || (age[0] != 2'(AgeLimit) && age[1] != 2'(AgeLimit)));
+    end
+  end
+
+  // Session waits against the class waits and the round-robin pointers. A session that won the
+  // class during a wait comes after the waiting session in the order that starts at the pointer.
+  function automatic session_t rr_rank(session_t session, session_t ptr);
+    session_t start;
+    start = (ptr >= session_t'(NumSessions)) ? '0 : ptr;
+    return (session >= start) ? session - start : session + session_t'(NumSessions) - start;
+  endfunction
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_session_inv
+    logic [4:0] data_slack;
+    logic [4:0] ctl_slack;
+
+    assign data_slack = 5'($countones(data_passed_q[s])) * 5'(ClassBound + 1);
+    assign ctl_slack  = 5'($countones(ctl_passed_q[s])) * 5'(ClassBound + 1);
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (!data_passed_q[s][s] && !ctl_passed_q[s][s]);
+        assert (5'(data_wait_q[s]) <= 5'(class_wait_q[1]) + data_slack);
+        assert (5'(ctl_wait_q[s]) <= 5'(class_wait_q[2]) + ctl_slack);
+        for (int t = 0; t < NumSessions; t++) begin
+          assert (!data_passed_q[s][t] || rr_rank(
+              session_t'(t), u_dut.data_ptr_q
+          ) > rr_rank(
+              session_t'(s), u_dut.data_ptr_q
+          ));
+          assert (!ctl_passed_q[s][t] || rr_rank(
+              session_t'(t), u_dut.ctl_ptr_q
+          ) > rr_rank(
+              session_t'(s), u_dut.ctl_ptr_q
+          ));
+        end
+      end
+      if (rst_ni && decide && !kill.valid) begin
+        assert (!(data_ready[s] && class_win[1]) || win_session == session_t'(s) || rr_rank(
+            win_session, u_dut.data_ptr_q
+        ) < rr_rank(
+            session_t'(s), u_dut.data_ptr_q
+        ));
+        assert (!(ctl_ready[s] && class_win[2]) || win_session == session_t'(s) || rr_rank(
+            win_session, u_dut.ctl_ptr_q
+        ) < rr_rank(
+            session_t'(s), u_dut.ctl_ptr_q
+        ));
+      end
+    end
+  end
+
+  // A ready class is seen by the decision
+  always_comb begin
+    if (rst_ni && decide && !kill.valid) begin
+      assert ((class_ready & ~class_has) == '0);
+    end
+  end
+`endif
 `endif
 
   // Armed class and kill
