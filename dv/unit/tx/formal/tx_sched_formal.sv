@@ -594,12 +594,26 @@ module tx_sched_formal
     return (session >= start) ? session - start : session + session_t'(NumSessions) - start;
   endfunction
 
+  session_t data_rank     [NumSessions];
+  session_t ctl_rank      [NumSessions];
+  session_t win_data_rank;
+  session_t win_ctl_rank;
+
+  assign win_data_rank = rr_rank(win_session, u_dut.data_ptr_q);
+  assign win_ctl_rank  = rr_rank(win_session, u_dut.ctl_ptr_q);
+
   for (genvar s = 0; s < NumSessions; s++) begin : g_session_inv
     logic [4:0] data_slack;
     logic [4:0] ctl_slack;
+    logic       data_passed_by_win;
+    logic       ctl_passed_by_win;
 
-    assign data_slack = 5'($countones(data_passed_q[s])) * 5'(ClassBound + 1);
-    assign ctl_slack  = 5'($countones(ctl_passed_q[s])) * 5'(ClassBound + 1);
+    assign data_rank[s] = rr_rank(session_t'(s), u_dut.data_ptr_q);
+    assign ctl_rank[s]  = rr_rank(session_t'(s), u_dut.ctl_ptr_q);
+    assign data_slack   = 5'($countones(data_passed_q[s])) * 5'(ClassBound + 1);
+    assign ctl_slack    = 5'($countones(ctl_passed_q[s])) * 5'(ClassBound + 1);
+    assign data_passed_by_win = data_ready[s] && class_win[1] && win_session != session_t'(s);
+    assign ctl_passed_by_win  = ctl_ready[s] && class_win[2] && win_session != session_t'(s);
 
     always_comb begin
       if (rst_ni) begin
@@ -607,29 +621,13 @@ module tx_sched_formal
         assert (5'(data_wait_q[s]) <= 5'(class_wait_q[1]) + data_slack);
         assert (5'(ctl_wait_q[s]) <= 5'(class_wait_q[2]) + ctl_slack);
         for (int t = 0; t < NumSessions; t++) begin
-          assert (!data_passed_q[s][t] || rr_rank(
-              session_t'(t), u_dut.data_ptr_q
-          ) > rr_rank(
-              session_t'(s), u_dut.data_ptr_q
-          ));
-          assert (!ctl_passed_q[s][t] || rr_rank(
-              session_t'(t), u_dut.ctl_ptr_q
-          ) > rr_rank(
-              session_t'(s), u_dut.ctl_ptr_q
-          ));
+          assert (!data_passed_q[s][t] || data_rank[t] > data_rank[s]);
+          assert (!ctl_passed_q[s][t] || ctl_rank[t] > ctl_rank[s]);
         end
       end
       if (rst_ni && decide && !kill.valid) begin
-        assert (!(data_ready[s] && class_win[1]) || win_session == session_t'(s) || rr_rank(
-            win_session, u_dut.data_ptr_q
-        ) < rr_rank(
-            session_t'(s), u_dut.data_ptr_q
-        ));
-        assert (!(ctl_ready[s] && class_win[2]) || win_session == session_t'(s) || rr_rank(
-            win_session, u_dut.ctl_ptr_q
-        ) < rr_rank(
-            session_t'(s), u_dut.ctl_ptr_q
-        ));
+        assert (!data_passed_by_win || win_data_rank < data_rank[s]);
+        assert (!ctl_passed_by_win || win_ctl_rank < ctl_rank[s]);
       end
     end
   end
