@@ -6,7 +6,7 @@ TOP := yl_toe
 FILELIST := rtl/yl_toe.f
 BUILD := build
 
-.PHONY: all lint test elab coverage formal mutants mutant-proofs model synth pnr gate clean unit_place
+.PHONY: all lint test elab coverage formal mutants mutant-proofs model synth pnr pnr_top gate clean unit_place
 
 all: lint elab test
 
@@ -109,8 +109,20 @@ pnr:
 	$(MAKE) --no-print-directory gate || status=1; \
 	exit $$status
 
-# Simulate the routed transmit MAC and the synthesized top from an unknown state
+# Take the whole top with fewer sessions through the same flow and checks
+TOP_SESSIONS ?= 2
+PNR_TOP_WORK ?= /tmp/yl_pnr_top
+TOP_BASE = $(PNR_TOP_WORK)/yl_toe_s$(TOP_SESSIONS)/results/asap7/yl_toe/base
+
+pnr_top:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow folder"; exit 1; }
+	python3 scripts/pnr_units.py --work $(PNR_TOP_WORK) --cores $(PNR_CORES) \
+	  --top-sessions $(TOP_SESSIONS) yl_toe
+
+# Simulate the routed transmit MAC and the synthesized top from an unknown state, then one
+# session through the RTL and through the reduced top, routed if make pnr_top got that far
 GATE_WORK ?= /tmp/yl_gate
+TOP_NETLIST ?= $(firstword $(wildcard $(TOP_BASE)/6_final.v) $(TOP_BASE)/1_2_yosys.v)
 
 gate:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow folder"; exit 1; }
@@ -119,4 +131,6 @@ gate:
 	  $(PNR_WORK)/yl_mac_tx/results/asap7/yl_mac_tx/base/6_final.v --work $(GATE_WORK) || status=1; \
 	python3 scripts/gate_check.py yl_toe \
 	  $(CURDIR)/$(BUILD)/syn/results/asap7/yl_toe/base/1_2_yosys.v --work $(GATE_WORK) || status=1; \
+	python3 scripts/gate_check.py session rtl --sessions $(TOP_SESSIONS) --work $(GATE_WORK) || status=1; \
+	python3 scripts/gate_check.py session $(TOP_NETLIST) --work $(GATE_WORK) || status=1; \
 	exit $$status

@@ -11,6 +11,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
 CONFIG = REPO / "syn" / "unit" / "config.mk"
+TOP_CONFIG = REPO / "syn" / "top" / "config.mk"
 REPORT_SCRIPT = REPO / "syn" / "unit" / "route_report.tcl"
 
 SLACK_KEYS = [
@@ -23,11 +24,15 @@ KEYS = ["cells", "routed_nets", "unrouted_nets", "drc_violations"] + SLACK_KEYS
 
 
 def flow_command(unit, work, cores, sessions):
+    # The top has its own config and SDC, every unit shares the unit ones
+    if unit == "yl_toe":
+        design = [f"DESIGN_CONFIG={TOP_CONFIG}", f"TOP_SESSIONS={sessions}"]
+    else:
+        design = [f"DESIGN_CONFIG={CONFIG}", f"UNIT={unit}"]
     return [
         "make", "--no-print-directory", "-f",
         os.path.join(os.environ["FLOW_HOME"], "Makefile"),
-        f"DESIGN_CONFIG={CONFIG}", f"UNIT={unit}", f"WORK_HOME={work}",
-        f"NUM_CORES={cores}", f"TOP_SESSIONS={sessions}",
+        *design, f"WORK_HOME={work}", f"NUM_CORES={cores}",
     ]
 
 
@@ -68,9 +73,13 @@ def misses(results):
     return found
 
 
-def route_unit(unit, work_root, cores, sessions):
+def label(unit, sessions):
     # Name the reduced top by its session count
-    work = work_root / (f"{unit}_s{sessions}" if unit == "yl_toe" else unit)
+    return f"{unit}_s{sessions}" if unit == "yl_toe" else unit
+
+
+def route_unit(unit, work_root, cores, sessions):
+    work = work_root / label(unit, sessions)
     work.mkdir(parents=True, exist_ok=True)
     base = f"asap7/{unit}/base"
     flow = flow_command(unit, work, cores, sessions)
@@ -114,7 +123,7 @@ def main():
             print(f"pnr {unit}: FAILED after {minutes:.0f} min: {'; '.join(found)}", flush=True)
         else:
             print(f"pnr {unit}: passed in {minutes:.0f} min", flush=True)
-        rows.append((unit, results or {}, found, minutes))
+        rows.append((label(unit, args.top_sessions), results or {}, found, minutes))
 
     # Summarize every unit
     print()

@@ -4,13 +4,6 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-# Reduced top
-# The top is laid out with fewer sessions, which shrinks every per-session table and bank.
-TOP_SESSIONS ?= 2
-ifeq ($(UNIT),yl_toe)
-export VERILOG_TOP_PARAMS = NumSessions $(TOP_SESSIONS)
-endif
-
 REPO_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 
 export NUM_CORES ?= 3

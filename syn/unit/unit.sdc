@@ -11,7 +11,5 @@ regsub -line {^current_design\s+\S+} $constraints "current_design $::env(DESIGN_
 # Below the top, rst_ni is the synchronizer output and is released on a clock edge, so
 # the false path of the top pin is dropped and its recovery and removal are checked
 # against the port budget like any input.
-if {$::env(DESIGN_NAME) ne "yl_toe"} {
-  regsub -line -all {^set_false_path\s+-from\s+\[get_ports rst_ni\].*$} $constraints "" constraints
-}
+regsub -line -all {^set_false_path\s+-from\s+\[get_ports rst_ni\].*$} $constraints "" constraints
 eval $constraints
