@@ -141,10 +141,6 @@ A single test can also be run by hand from the repository root after a build:
      - print every frame, order verdict and peer segment as it is checked
    * - ``+trace_lanes``
      - print every non-idle transmit word
-   * - ``+rst_peer_check``
-     - the exchange peer takes a whole frame of a killed session and accepts
-       only an RST at its ``rcv_nxt`` (always on in the kill tests of
-       `Interface boundary tests`_)
 
 A test prints a line at each phase, its measured figures and its cover
 counts. It ends with ``TEST PASSED`` or with ``TEST FAILED:`` and the count
@@ -184,7 +180,10 @@ the effective MSS and shift) together with the list of committed segments and
 their bytes. A peer segment is applied to the model in the cycle its last FCS
 byte is on ``xgmii_rxd_i``, following the receive steps of :doc:`tcp` in
 order. An order is decided at its first beat and committed at its last, as in
-:doc:`interface`.
+:doc:`interface`. The exchange peer takes a whole speculative frame of a
+session that is being killed like any other frame, and it accepts an RST of
+the engine only at its own ``rcv_nxt`` (RFC 5961, section 3.2), so every kill
+RST must follow exactly what reached the peer.
 
 The engine's timing is not modelled to the cycle. Where the specification
 leaves the cycle free, the model checks a bound instead:
@@ -551,10 +550,9 @@ Interface boundary tests
 Each of these tests places two requests exactly on a boundary that
 :doc:`interface` gives, and one cycle or more either side, and checks the
 outcome stated there. A test fails when one of its offsets could not be
-placed. In the kill tests the exchange peer takes a whole frame of the killed
-session like any other, and it must accept the engine's RST (sequence equal
-to its ``rcv_nxt``), so a frame that completes must be committed and one that
-ends with /E/ must not be.
+placed. In the kill tests a frame that completes must be committed and one
+that ends with /E/ must not be, so that the peer accepts the RST (see
+`Reference model`_).
 
 .. list-table::
    :header-rows: 1

@@ -235,7 +235,6 @@ task automatic kill_commit_point_abort();
   int          offsets[5] = '{-1, 0, 1, -2, 2};
 
   rtx_start_monitors();
-  env.rst_peer_check = 1;
   spec_open(1, picked, 1);
   s = env.sessions[picked[0]];
   env.write_template(spec_template(0, BND_TEMPLATE_BYTES, 2));
@@ -309,7 +308,6 @@ task automatic kill_commit_point_retry_limit();
   int          distances[4] = '{6, 5, 4, 7};
 
   rtx_start_monitors();
-  env.rst_peer_check = 1;
   rtx_timers(3, 12, 0);
   spec_open(1, picked, 1);
   s = env.sessions[picked[0]];
@@ -394,7 +392,6 @@ task automatic rst_commit_point_boundary();
   int          distances[5] = '{4, 5, 6, 3, 7};
 
   rtx_start_monitors();
-  env.rst_peer_check = 1;
   spec_open(1, picked, 1);
   s = env.sessions[picked[0]];
   env.write_template(spec_template(0, BND_TEMPLATE_BYTES, 2));
@@ -650,7 +647,6 @@ task automatic cancel_in_kill_cycle();
   int          offsets[3] = '{-1, 0, 1};
 
   rtx_start_monitors();
-  env.rst_peer_check = 1;
   rtx_timers(3, 12, 0);
   spec_open(1, picked, 1);
   s = env.sessions[picked[0]];

@@ -87,9 +87,6 @@ package tb_toe_env_pkg;
     int          last_tx_session = -1;
     toe_segment  tx_note_queue[$];
 
-    // The peer must accept every RST of a kill, a whole speculative frame before it counting as taken
-    bit          rst_peer_check;
-
     // Sessions whose TCP behaviour a test checks itself, with their m_rx beats
     bit          own_checks[NUM_SESSIONS];
     mailbox #(yl_rx_beat) own_rx = new();
@@ -113,7 +110,6 @@ package tb_toe_env_pkg;
       end
       if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
       trace = $test$plusargs("trace");
-      rst_peer_check = $test$plusargs("rst_peer_check");
       tx_pcap  = new({outdir, "/tx.pcap"});
       rx_pcap  = new({outdir, "/rx.pcap"});
       rx_notes = $fopen({outdir, "/rx_faults.txt"}, "w");
@@ -1142,7 +1138,7 @@ package tb_toe_env_pkg;
         if (s.rst_seq_alt_valid && f.seq == s.rst_seq_alt) hit("tx RST after a killed frame's commit point");
         else if (f.seq != s.snd_nxt) error($sformatf("%s: RST sequence, expected %08x", tag, s.snd_nxt));
         else if (s.rst_seq_alt_valid) hit("tx RST before a killed frame's commit point");
-        if (rst_peer_check) peer_take_rst(s, f, tag);
+        peer_take_rst(s, f, tag);
         s.rst_seq_alt_valid = 0;
         s.expect_rst = 0;
         s.peer_state = PEER_CLOSED;
@@ -2526,7 +2522,7 @@ package tb_toe_env_pkg;
       if (frame.segment != null) frame.segment.data = f.payload;
       if (frame.killed || s.state == TCP_CLOSED) begin
         // The peer cannot tell a killed frame from any other, so it takes it when it is in order
-        if (rst_peer_check && frame.segment == null && s.link == null && s.peer_state != PEER_CLOSED &&
+        if (frame.segment == null && s.link == null && s.peer_state != PEER_CLOSED &&
             f.seq == s.peer_rcv_nxt) begin
           foreach (f.payload[i]) s.peer_received.push_back(f.payload[i]);
           s.peer_rcv_nxt       += f.payload.size();
