@@ -38,6 +38,11 @@ UNITS = {
     "yl_host_ingress": "unit/host",
     "yl_host_egress": "unit/host",
     "yl_host_events": "unit/host",
+    "yl_fifo": "unit/host",
+    "yl_ram_sp": "unit/rtx",
+    "yl_ram_1r1w": "unit/rtx",
+    "yl_crc32_pkg": "unit/mac",
+    "yl_rst_sync": "top",
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -68,8 +73,26 @@ def candidate_lines():
         if path.stem not in UNITS:
             continue
         in_assert = False
+        skipped = []
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             stripped = text.strip()
+
+            # Leave out the ASAP7 macro hookup, which no test compiles, and simulation-only code
+            if stripped.startswith(("`ifdef", "`ifndef")):
+                words = stripped.split()
+                name = words[1] if len(words) > 1 else ""
+                branches = {("`ifdef", "YL_ASAP7"): (True, False),
+                            ("`ifndef", "SYNTHESIS"): (True, True)}
+                skipped.append(list(branches.get((words[0], name), (False, False))))
+                continue
+            if stripped.startswith("`else") and skipped:
+                skipped[-1][0] = skipped[-1][1]
+                continue
+            if stripped.startswith("`endif") and skipped:
+                skipped.pop()
+                continue
+            if any(branch[0] for branch in skipped):
+                continue
             if not stripped or stripped.startswith("//") or "`YL_" in stripped:
                 continue
             if stripped.startswith(("input", "output", "logic", "localparam", "parameter",
