@@ -244,8 +244,8 @@ Top-level tests
 ---------------
 
 Every test below is a row of ``dv/top/tests.list`` of the same name. The
-rows ``e2e_random_a`` to ``_c`` and ``spec_random_a`` to ``_c`` run one test
-each on three seeds (``+seed_offset``).
+rows ``e2e_random_a`` to ``_c`` run one test on three seeds
+(``+seed_offset``), and ``spec_random_a`` to ``_e`` run one test on five.
 
 .. list-table::
    :header-rows: 1
@@ -427,7 +427,7 @@ Speculative path tests
    * - ``ack_beyond_spec_frame``
      - an ACK covering a frame before its commit point is refused
        (invariant 4), and the frame's bytes are what a retransmission sends
-   * - ``spec_random_a``, ``spec_random_b``, ``spec_random_c``
+   * - ``spec_random_a`` to ``spec_random_e``
      - 120 rounds of orders, peer data and speculative frames with random
        binds, commits and cancels. A round may first set up a zero window
        that reopens around the ARM's check cycle, a template whose fixup or
@@ -435,8 +435,10 @@ Speculative path tests
        during an order packet, or a full record ring followed by three
        duplicate ACKs. After the ARM it may send a peer RST or an ABORT (while
        armed, on the wire, or at the commit point), a CLOSE while armed, or an
-       order for the armed session. The test prints how often each required
-       case was reached and fails when one never was
+       order for the armed session. Three rounds in four aim at a required
+       case not yet reached, so every case is reached early. The test prints
+       how often each required case was reached and the round by which all
+       were, and fails when one was not reached within the first 60 rounds
 
 Review case tests
 ~~~~~~~~~~~~~~~~~

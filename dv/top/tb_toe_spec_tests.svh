@@ -1174,9 +1174,12 @@ typedef enum int unsigned {
   SPEC_SETUP_HELD
 } spec_setup_e;
 
-// Rounds of spec_random, and the round after which unreached cases get a larger weight
+// Rounds of spec_random, and the rounds within which every required case must be reached
 localparam int unsigned SPEC_ROUNDS = 120;
-localparam int unsigned SPEC_STEER_ROUND = 40;
+localparam int unsigned SPEC_REACH_ROUNDS = SPEC_ROUNDS / 2;
+
+// Percentage of rounds steered to an unreached case while one is left
+localparam int unsigned SPEC_STEER_PERCENT = 75;
 
 // Index drawn with the given weights
 function int unsigned spec_pick(int unsigned weights[$]);
@@ -1281,26 +1284,97 @@ function void spec_plain_cases(ref string names[$]);
   names.push_back("tx speculative frame of odd length");
 endfunction
 
-function spec_setup_e spec_pick_setup(int unsigned round);
+function spec_setup_e spec_pick_setup();
   int unsigned weights[$];
   weights = '{64, 12, 10, 5, 5, 4};
-  for (int setup = 1; setup < weights.size(); setup++) begin
-    string names[$];
-    spec_setup_cases(spec_setup_e'(setup), names);
-    if (round >= SPEC_STEER_ROUND && spec_unreached(names)) weights[setup] *= 4;
-  end
   return spec_setup_e'(spec_pick(weights));
 endfunction
 
-function spec_upset_e spec_pick_upset(int unsigned round);
+function spec_upset_e spec_pick_upset();
   int unsigned weights[$];
   weights = '{64, 4, 4, 4, 4, 5, 5, 4, 5};
-  for (int upset = 1; upset < weights.size(); upset++) begin
-    string names[$];
-    spec_upset_cases(spec_upset_e'(upset), names);
-    if (round >= SPEC_STEER_ROUND && spec_unreached(names)) weights[upset] *= 4;
-  end
   return spec_upset_e'(spec_pick(weights));
+endfunction
+
+// Every required case once, in the order of the report
+function void spec_required_cases(ref string unique_names[$]);
+  string names[$];
+  for (int setup = 1; setup <= SPEC_SETUP_HELD; setup++) spec_setup_cases(spec_setup_e'(setup), names);
+  for (int upset = 1; upset <= SPEC_UPSET_ABORT_AT_COMMIT; upset++) spec_upset_cases(spec_upset_e'(upset), names);
+  spec_plain_cases(names);
+  foreach (names[i]) if (!(names[i] inside {unique_names})) unique_names.push_back(names[i]);
+endfunction
+
+function bit spec_all_reached();
+  string names[$];
+  spec_required_cases(names);
+  return !spec_unreached(names);
+endfunction
+
+// Unreached required case that a round aims at, or an empty string for a round drawn freely
+function string spec_pick_goal();
+  string names[$];
+  string open[$];
+  spec_required_cases(names);
+  foreach (names[i]) if (!env.cover_hits.exists(names[i])) open.push_back(names[i]);
+  if (open.size() == 0 || $urandom_range(99) >= SPEC_STEER_PERCENT) return "";
+  return open[$urandom_range(open.size() - 1)];
+endfunction
+
+// Setup and disturbance of the round that can reach the goal
+function void spec_goal_round(string goal, output spec_setup_e setup, output spec_upset_e upset);
+  setup = SPEC_SETUP_PLAIN;
+  upset = SPEC_UPSET_NONE;
+  for (int kind = 1; kind <= SPEC_SETUP_HELD; kind++) begin
+    string names[$];
+    spec_setup_cases(spec_setup_e'(kind), names);
+    if (goal inside {names}) begin
+      setup = spec_setup_e'(kind);
+      return;
+    end
+  end
+  for (int kind = 1; kind <= SPEC_UPSET_ABORT_AT_COMMIT; kind++) begin
+    string names[$];
+    spec_upset_cases(spec_upset_e'(kind), names);
+    if (goal inside {names}) begin
+      upset = spec_upset_e'(kind);
+      return;
+    end
+  end
+endfunction
+
+// Template of a plain round aimed at a goal that needs a frame of a given shape
+function int unsigned spec_goal_template(toe_session s, string goal);
+  int unsigned fits[$];
+  for (int index = 0; index < NUM_TEMPLATES - 2; index++) begin
+    toe_template shape;
+    int unsigned end_lane;
+    bit fields;
+    bit odd_field;
+    shape = env.templates[index];
+    if (!shape.valid || shape.length > s.eff_mss) continue;
+    end_lane  = (54 + 4 * s.vlan_en + shape.length) % 8;
+    fields    = 0;
+    odd_field = 0;
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      fields |= shape.used[f];
+      odd_field |= shape.used[f] && shape.offset[f] % 2;
+    end
+    if (goal == "spec cancel in the cycle of the last payload word, FCS in the next word" ||
+        goal == "spec cancel one cycle before the last payload word, FCS in the next word") begin
+      if (end_lane == 0 || end_lane > 4) fits.push_back(index);
+    end else if (goal == "spec bind at an odd offset") begin
+      if (odd_field) fits.push_back(index);
+    end else if (goal == "tx speculative frame of odd length") begin
+      if (shape.length % 2) fits.push_back(index);
+    end else if (goal == "spec STRAT_BIND refused REFUSE_TOO_LATE") begin
+      if (fields) fits.push_back(index);
+    end else begin
+      fits.push_back(index);
+    end
+  end
+  if (fits.size() == 0) return spec_random_template(s);
+  return fits[$urandom_range(fits.size() - 1)];
 endfunction
 
 // Valid template that the session can take, from the ones written at the start
@@ -1665,14 +1739,10 @@ task automatic spec_random_held(toe_session s, int unsigned index);
   env.wait_cycles(5 * NUM_RECORDS + 40);
 endtask
 
-// Table of the required cases, failing the test on any never reached
-function void spec_random_report();
-  string names[$];
+// Table of the required cases, failing the test on any never reached or reached only in the second half
+function void spec_random_report(int reached_round);
   string unique_names[$];
-  for (int setup = 1; setup <= SPEC_SETUP_HELD; setup++) spec_setup_cases(spec_setup_e'(setup), names);
-  for (int upset = 1; upset <= SPEC_UPSET_ABORT_AT_COMMIT; upset++) spec_upset_cases(spec_upset_e'(upset), names);
-  spec_plain_cases(names);
-  foreach (names[i]) if (!(names[i] inside {unique_names})) unique_names.push_back(names[i]);
+  spec_required_cases(unique_names);
   $display("%-75s %s", "required case", "reached");
   foreach (unique_names[i]) begin
     int unsigned count;
@@ -1680,12 +1750,23 @@ function void spec_random_report();
     $display("  %-73s %0d", unique_names[i], count);
     if (count == 0) env.error($sformatf("required case never reached: %s", unique_names[i]));
   end
+
+  // Every case must be reached within the first half of the run
+  if (reached_round < 0) begin
+    $display("required cases: not every case reached in %0d rounds", SPEC_ROUNDS);
+  end else begin
+    $display("required cases: every case reached within the first %0d of %0d rounds", reached_round, SPEC_ROUNDS);
+    if (reached_round > SPEC_REACH_ROUNDS)
+      env.error($sformatf("every required case reached only after %0d rounds, more than %0d", reached_round,
+                          SPEC_REACH_ROUNDS));
+  end
 endfunction
 
 // Random orders, peer data and speculative frames with random binds, commits and cancels
 task automatic spec_random();
   int unsigned picked[$];
   int unsigned others[$];
+  int reached_round;
 
   spec_open($urandom_range(6, 3), picked);
   others = picked[1:$];
@@ -1694,6 +1775,7 @@ task automatic spec_random();
   env.axil.ready_percent = 70;
   spec_write_templates(NUM_TEMPLATES - 2);
   spec_random_background(others);
+  reached_round = -1;
 
   for (int round = 0; round < SPEC_ROUNDS; round++) begin
     toe_session s;
@@ -1708,11 +1790,24 @@ task automatic spec_random();
     spec_setup_e setup;
     spec_upset_e upset;
     string cancel_cases[$];
+    string goal;
 
     if (round != 0 && round % 40 == 0) phase($sformatf("%0d of %0d rounds", round, SPEC_ROUNDS));
+    if (reached_round < 0 && spec_all_reached()) begin
+      reached_round = round;
+      env.note($sformatf("every required case reached within the first %0d rounds", round));
+    end
     s = env.sessions[picked[0]];
-    setup = spec_pick_setup(round);
-    upset = (setup == SPEC_SETUP_PLAIN) ? spec_pick_upset(round) : SPEC_UPSET_NONE;
+
+    // Aim most rounds at a case not yet reached, draw the others freely
+    goal = spec_pick_goal();
+    if (goal != "") begin
+      spec_goal_round(goal, setup, upset);
+      env.note($sformatf("round %0d: aimed at %s", round, goal));
+    end else begin
+      setup = spec_pick_setup();
+      upset = (setup == SPEC_SETUP_PLAIN) ? spec_pick_upset() : SPEC_UPSET_NONE;
+    end
 
     // Keep peer data away from a round that kills the session or needs it quiet
     if (setup == SPEC_SETUP_PLAIN && upset inside {SPEC_UPSET_NONE, SPEC_UPSET_ORDER_ARMED}) begin
@@ -1751,16 +1846,33 @@ task automatic spec_random();
     endcase
 
     // Stray request ahead of the ARM, nothing armed or a session never opened
+    if (setup == SPEC_SETUP_PLAIN && upset == SPEC_UPSET_NONE && goal != "") begin
+      yl_strat_request stray;
+      stray = null;
+      if (goal == "spec arm refused REFUSE_NOT_ESTAB")
+        stray = env.strat_send(STRAT_ARM, spec_closed_session(picked), index);
+      for (int code = STRAT_BIND; code <= STRAT_CANCEL; code++) begin
+        strat_op_e op;
+        op = strat_op_e'(code);
+        if (goal == $sformatf("spec %s refused REFUSE_NOT_ARMED", op.name()))
+          stray = env.strat_send(code, s.index, 0, $urandom_range(3), spec_value());
+      end
+      if (stray != null) env.strat_wait(stray);
+    end
     if (setup == SPEC_SETUP_PLAIN && $urandom_range(5) == 0) begin
       yl_strat_request stray;
       if ($urandom_range(3) == 0) stray = env.strat_send(STRAT_ARM, spec_closed_session(picked), index);
       else stray = env.strat_send($urandom_range(3, 1), s.index, 0, $urandom_range(3), spec_value());
       env.strat_wait(stray);
     end
+
+    // Template never written for a refusal, a valid one of the shape a goal needs, or any
     if (setup == SPEC_SETUP_WINDOW) begin
       spec_random_window(s, index, arm);
     end else begin
-      index = $urandom_range(NUM_TEMPLATES - 1);
+      if (goal == "spec arm refused REFUSE_TEMPLATE") index = NUM_TEMPLATES - 1;
+      else if (goal != "") index = spec_goal_template(s, goal);
+      else index = $urandom_range(NUM_TEMPLATES - 1);
       spec_arm(s, index, arm);
     end
     if (!arm.accepted) begin
@@ -1796,9 +1908,15 @@ task automatic spec_random();
     cancel_cases.delete();
     spec_plain_cases(cancel_cases);
     cancel_cases = cancel_cases[7:10];
-    if (round >= SPEC_STEER_ROUND && spec_unreached(cancel_cases) && $urandom_range(1)) begin
+    if (goal inside {cancel_cases}) begin
       commit_kind = $urandom_range(9, 1);
-      cancel_kind = $urandom_range(3, 2);
+      cancel_kind = (goal inside {cancel_cases[1], cancel_cases[3]}) ? 2 : 3;
+    end
+
+    // Frames aimed at an odd offset or length are sent whole
+    if (goal inside {"spec bind at an odd offset", "tx speculative frame of odd length"}) begin
+      commit_kind = $urandom_range(9, 1);
+      cancel_kind = $urandom_range(11, 7);
     end
 
     // Frames meant to meet a kill on the wire bind early, commit and are never cancelled
@@ -1811,17 +1929,16 @@ task automatic spec_random();
     at++;
 
     // Second ARM while this one holds the port
-    if ($urandom_range(7) == 0 ||
-        round >= SPEC_STEER_ROUND && !env.cover_hits.exists("spec arm refused REFUSE_SPEC_BUSY")) begin
+    if ($urandom_range(7) == 0 || goal == "spec arm refused REFUSE_SPEC_BUSY") begin
       void'(env.strat_send(STRAT_ARM, picked[$urandom_range(picked.size() - 1)], spec_random_template(s), 0, 0,
                            at));
       at++;
     end
     for (int f = 0; f < NUM_FIELDS; f++) begin
       bind_kind[f] = $urandom_range(19);
-      if (round >= SPEC_STEER_ROUND && !env.cover_hits.exists("spec STRAT_BIND refused REFUSE_TOO_LATE") &&
-          $urandom_range(2) == 0)
-        bind_kind[f] = 14;
+      if (goal == "spec STRAT_BIND refused REFUSE_TOO_LATE") bind_kind[f] = 14;
+      if (goal == "spec bind at an odd offset") bind_kind[f] = $urandom_range(3);
+      if (goal == "tx speculative frame of odd length") bind_kind[f] = $urandom_range(9);
       if (upset inside {SPEC_UPSET_RST_ON_WIRE, SPEC_UPSET_RST_AT_COMMIT, SPEC_UPSET_ABORT_ON_WIRE,
                         SPEC_UPSET_ABORT_AT_COMMIT})
         bind_kind[f] = $urandom_range(9, 4);
@@ -1915,8 +2032,9 @@ task automatic spec_random();
   end
   spec_random_stop = 1;
   env.wait_quiet();
+  if (reached_round < 0 && spec_all_reached()) reached_round = SPEC_ROUNDS;
   spec_summary();
-  spec_random_report();
+  spec_random_report(reached_round);
   check_registers(picked);
   env.close_counters(counters);
 endtask
