@@ -43,6 +43,11 @@ UNITS = {
     "yl_ram_1r1w": "unit/rtx",
     "yl_crc32_pkg": "unit/mac",
     "yl_rst_sync": "top",
+    "yl_rtx_writer": "unit/rtx",
+    "yl_tcp_check": "unit/tcp_state",
+    "yl_tcp_pkg": "unit/tcp_state",
+    "yl_spec_pkg": "unit/spec",
+    "yl_toe": "top",
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -126,6 +131,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", nargs="*", help="draw only from these units")
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw every line from one kind, for a unit that lacks the other")
     options = parser.parse_args()
 
     rows = []
@@ -140,11 +147,13 @@ def main():
     control = [entry for entry in lines if entry[3] == "control"]
     data = [entry for entry in lines if entry[3] == "data"]
     half = options.count // 2
+    if options.kind:
+        half = options.count if options.kind == "control" else 0
     if len(control) < half or len(data) < options.count - half:
         print(f"not enough candidate lines: {len(control)} control, {len(data)} data")
         return 1
 
-    # Draw half the lines from control logic and half from the datapath
+    # Draw half the lines from control logic and half from the datapath, or all from one kind
     drawn = shuf(control, half) + shuf(data, options.count - half)
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     for path, number, text, kind in drawn:
