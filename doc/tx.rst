@@ -299,8 +299,16 @@ order applies. A dropped frame counts as a win for its class.
      - once
    * - A session waits in its class for at most
      - ``NumSessions - 1`` = 31 grants of that class
-   * - A session request, counted over the decisions in which it is eligible
+   * - A session request, counted over consecutive decisions in which it
+       stays eligible
      - ``NumSessions * (AgeLimit + 2) + NumSessions - 1`` decisions
+
+A session's request is counted again from zero whenever its own frame masks
+it, because the session is then being served. Counted over every decision in
+which it is eligible, a session's new data has no bound of its own: its
+retransmissions outrank it, so a long go-back of that session can hold its
+data while the other sessions keep their turns. The go-back length, at most
+the 32 records of the session, bounds that wait in operation.
 
 The armed class sits above all three. It takes no decision, so the bounds
 above, counted in decisions, hold with it. In time, one reservation holds
