@@ -37,14 +37,6 @@ module yl_spec_build
     input  logic     [LINE_DATA_W-1:0] bank_rd_data_i
 );
 
-  // Header image, up to nine words
-  localparam int unsigned HdrWords = HDR_WORDS;
-  localparam int unsigned IpBase = 14;
-  localparam int unsigned VlanBytes = 4;
-  localparam int unsigned PayloadLane = 54;
-  localparam int unsigned TcpHdrBytes = 20;
-  localparam int unsigned SynOptBytes = 8;
-  localparam int unsigned IpHdrBytes = 20;
   localparam int unsigned RingLines = 4;
   localparam int unsigned PreLines = 2;
   localparam int unsigned WordIdxW = 11;
@@ -90,7 +82,7 @@ module yl_spec_build
   assign prep_ready_o = ready_q && !slot_busy_q;
   assign accept       = prep_valid_i && prep_ready_o;
   assign prep_syn     = (prep_desc_i.cls == CLS_CTRL) && (prep_desc_i.kind == CTL_SYN);
-  assign prep_thl     = prep_syn ? len_t'(TcpHdrBytes + SynOptBytes) : len_t'(TcpHdrBytes);
+  assign prep_thl     = len_t'(TCP_HDR_BYTES) + (prep_syn ? len_t'(SYN_OPT_BYTES) : '0);
 
   // Frames without the ACK flag carry zero in the ACK field
   assign prep_no_ack = prep_syn ||
@@ -116,7 +108,7 @@ module yl_spec_build
       p_vlan_q <= vlan_i[prep_desc_i.session];
       p_tcp_len_q <= prep_desc_i.len + prep_thl;
       p_pay_end_q <= len_t'(prep_desc_i.seq[3:0]) + prep_desc_i.len;
-      p_fields_q.ip_len <= prep_desc_i.len + prep_thl + len_t'(IpHdrBytes);
+      p_fields_q.ip_len <= prep_desc_i.len + prep_thl + len_t'(IP_HDR_BYTES);
       p_fields_q.ip_csum <= '0;
       p_fields_q.seq <= prep_desc_i.seq;
       p_fields_q.ack <= prep_no_ack ? '0 : rcv_nxt_i[prep_desc_i.session];
@@ -193,7 +185,12 @@ module yl_spec_build
 
   // Lay out the header, then drop the TCP checksum into it
   frame_hdr_t  p_hdr_q;
+  frame_hdr_t  p_rows;
   hdr_fields_t fields;
+  int unsigned p_ip_base;
+
+  assign p_rows    = frame_hdr_t'({row_high_q, row_low_q});
+  assign p_ip_base = p_vlan_q ? ETH_HDR_BYTES + VLAN_TAG_BYTES : ETH_HDR_BYTES;
 
   always_comb begin
     fields         = p_fields_q;
@@ -201,16 +198,9 @@ module yl_spec_build
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage_q[2]) begin
-      p_hdr_q <= p_vlan_q ? place_fields({row_high_q, row_low_q}, IpBase + VlanBytes, fields) :
-          place_fields({row_high_q, row_low_q}, IpBase, fields);
-    end
-    if (stage_q[4]) begin
-      if (p_vlan_q) begin
-        p_hdr_q <= put16(p_hdr_q, IpBase + VlanBytes + OFF_TCP_CSUM, tcp_csum);
-      end else begin
-        p_hdr_q <= put16(p_hdr_q, IpBase + OFF_TCP_CSUM, tcp_csum);
-      end
+    foreach (p_hdr_q[w]) begin
+      if (stage_q[2]) p_hdr_q[w] <= place_fields(p_rows[w], w, p_ip_base, fields);
+      if (stage_q[4]) p_hdr_q[w] <= put16(p_hdr_q[w], w, p_ip_base + OFF_TCP_CSUM, tcp_csum);
     end
   end
 
@@ -228,11 +218,11 @@ module yl_spec_build
   logic [HalfIdxW-1:0] g_half0_q;
   logic [LineCntW-1:0] g_lines_q;
 
-  assign p_hdr_len  = len_t'(PayloadLane) + (p_vlan_q ? len_t'(VlanBytes) : '0)
-                    + (p_fields_q.syn ? len_t'(SynOptBytes) : '0);
+  assign p_hdr_len  = len_t'(PAYLOAD_BYTE) + (p_vlan_q ? len_t'(VLAN_TAG_BYTES) : '0)
+                    + (p_fields_q.syn ? len_t'(SYN_OPT_BYTES) : '0);
   assign p_hdr_last = p_hdr_len - len_t'(1);
   assign p_pre_need = (p_len_q == '0) ? 2'd0 : (p_pay_end_q > len_t'(16)) ? 2'd2 : 2'd1;
-  assign p_pay_lane = p_vlan_q ? 3'(PayloadLane + VlanBytes) : 3'(PayloadLane);
+  assign p_pay_lane = p_vlan_q ? 3'(PAYLOAD_BYTE + VLAN_TAG_BYTES) : 3'(PAYLOAD_BYTE);
 
   always_ff @(posedge clk_i) begin
     if (stage_q[0]) begin
@@ -352,8 +342,8 @@ module yl_spec_build
 
   always_comb begin
     hdr_word = '0;
-    for (int w = 0; w < HdrWords; w++) begin
-      if (k == WordIdxW'(w)) hdr_word = st_hdr_q[64*w+:64];
+    foreach (st_hdr_q[w]) begin
+      if (k == WordIdxW'(w)) hdr_word = st_hdr_q[w];
     end
     for (int i = 0; i < 8; i++) begin
       pay_bits[8*i+:8]  = {8{pay_lanes[i]}};
@@ -378,7 +368,7 @@ module yl_spec_build
     end else begin
       if (start) begin
         out_valid_q <= 1'b1;
-        out_q       <= '{last: 1'b0, keep: 8'hFF, data: p_hdr_q[64+:64]};
+        out_q       <= '{last: 1'b0, keep: 8'hFF, data: p_hdr_q[1]};
         st_ack_q    <= p_fields_q.ack;
       end else if (out_valid_q && !out_q.last) begin
         out_q <= next_word;
@@ -475,7 +465,7 @@ module yl_spec_build
 
   // Word 0 goes out straight from the prep slot in the start cycle
   assign tx_word_valid_o = start || out_valid_q;
-  assign tx_word_o       = start ? '{last: 1'b0, keep: 8'hFF, data: p_hdr_q[0+:64]} : out_q;
+  assign tx_word_o       = start ? '{last: 1'b0, keep: 8'hFF, data: p_hdr_q[0]} : out_q;
   assign frame_ack_o     = st_ack_q;
 
 `ifndef SYNTHESIS

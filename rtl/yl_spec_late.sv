@@ -50,22 +50,16 @@ module yl_spec_late
 );
 
   localparam int unsigned HdrWords = 8;
-  localparam int unsigned HdrW = 64 * HdrWords;
-  localparam int unsigned IpBase = 14;
-  localparam int unsigned VlanBytes = 4;
-  localparam int unsigned PayloadByte = 54;
-  localparam int unsigned HdrBytes = 40;
-  localparam int unsigned TcpHdrBytes = 20;
   localparam int unsigned RingRows = 4;
   localparam logic [15:0] FlagWord = 16'h5018;
 
-  // The staged header is the low part of the shared header image
-  typedef logic [HdrW-1:0] hdr_t;
+  // The staged header is the low part of a frame header
+  typedef logic [HdrWords-1:0][63:0] hdr_t;
 
   // Value bytes that a field of this width keeps
   function automatic logic [63:0] width_mask(logic [3:0] width);
-    logic [63:0] mask;
-    for (int i = 0; i < 8; i++) mask[8*i+:8] = (4'(i) < width) ? 8'hFF : 8'h00;
+    logic [7:0][7:0] mask;
+    foreach (mask[i]) mask[i] = (4'(i) < width) ? 8'hFF : 8'h00;
     return mask;
   endfunction
 
@@ -91,7 +85,7 @@ module yl_spec_late
   logic [9:0] fix_byte;
 
   assign vlan      = vlan_i[session_i];
-  assign pay_byte  = vlan ? 10'(PayloadByte + VlanBytes) : 10'(PayloadByte);
+  assign pay_byte  = vlan ? 10'(PAYLOAD_BYTE + VLAN_TAG_BYTES) : 10'(PAYLOAD_BYTE);
   assign last_byte = pay_byte + 10'(desc_i.len) - 10'd1;
   assign fix_byte  = pay_byte + 10'(desc_i.len) - 10'd2;
 
@@ -124,7 +118,7 @@ module yl_spec_late
       fix_lane_q  <= fix_byte[2:0];
       fix_swap_q  <= desc_i.len[0];
       cap_base_q  <= seq_i[BANK_OFFSET_W-1:0] - BANK_OFFSET_W'(pay_byte[2:0]);
-      for (int f = 0; f < NUM_FIELDS; f++) begin
+      foreach (field_k_q[f]) begin
         logic [9:0] first;
         logic [9:0] last;
         first = pay_byte + 10'(desc_i.field[f].offset);
@@ -156,8 +150,8 @@ module yl_spec_late
   logic  [    15:0] tcp_folded;
   logic  [RowW-1:0] row_high_q;
 
-  assign ip_len     = 16'(desc_i.len) + 16'(HdrBytes);
-  assign tcp_len    = 16'(desc_i.len) + 16'(TcpHdrBytes);
+  assign ip_len     = 16'(desc_i.len) + 16'(IP_HDR_BYTES + TCP_HDR_BYTES);
+  assign tcp_len    = 16'(desc_i.len) + 16'(TCP_HDR_BYTES);
   assign ip_folded  = ip_sum_q[15:0] + 16'(ip_sum_q[16]);
   assign tcp_folded = fold_q[15:0] + 16'(fold_q[16]);
 
@@ -179,14 +173,13 @@ module yl_spec_late
   end
 
   // Staged header, the checksums are dropped in once they are ready
-  hdr_t                   hdr_q;
-  logic        [RowW-1:0] row_low;
-  int unsigned            ip_base;
+  hdr_t        hdr_q;
+  hdr_t        rows;
+  int unsigned ip_base;
+  hdr_fields_t fields;
 
-  hdr_fields_t            fields;
-
-  assign row_low = hdr_rd_data_i;
-  assign ip_base = vlan_q ? IpBase + VlanBytes : IpBase;
+  assign rows    = {row_high_q, hdr_rd_data_i};
+  assign ip_base = vlan_q ? ETH_HDR_BYTES + VLAN_TAG_BYTES : ETH_HDR_BYTES;
 
   // The IPv4 checksum is dropped in a cycle later
   always_comb begin
@@ -198,13 +191,13 @@ module yl_spec_late
     fields.wnd       = rcv_wnd_i;
   end
 
+  // Place the fields, then each checksum. A folded TCP sum of 0xFFFF goes out as 0x0000.
   always_ff @(posedge clk_i) begin
-    if (stage_q[1]) hdr_q <= hdr_t'(place_fields({row_high_q, row_low}, ip_base, fields));
-    if (stage_q[2]) hdr_q <= hdr_t'(put16(frame_hdr_t'(hdr_q), ip_base + OFF_IP_CSUM, ip_csum_q));
-
-    // A folded sum of 0xFFFF goes out as 0x0000
-    if (stage_q[3])
-      hdr_q <= hdr_t'(put16(frame_hdr_t'(hdr_q), ip_base + OFF_TCP_CSUM, ~tcp_folded));
+    foreach (hdr_q[w]) begin
+      if (stage_q[1]) hdr_q[w] <= place_fields(rows[w], w, ip_base, fields);
+      if (stage_q[2]) hdr_q[w] <= put16(hdr_q[w], w, ip_base + OFF_IP_CSUM, ip_csum_q);
+      if (stage_q[3]) hdr_q[w] <= put16(hdr_q[w], w, ip_base + OFF_TCP_CSUM, ~tcp_folded);
+    end
   end
 
   // Presented word and stream state
@@ -227,19 +220,19 @@ module yl_spec_late
   assign next_go    = pres_valid && !(out_valid_q && out_q.last) && !stop_i;
 
   // Bound values
-  logic     [ 63:0] value_q   [NUM_FIELDS];
+  logic     [ 63:0]      value_q   [NUM_FIELDS];
 
   // Build the next word from the header, the payload rows and the bound values
-  logic     [  2:0] half_low;
-  logic     [  2:0] half_high;
-  logic     [127:0] half_pair;
-  logic     [ 63:0] pay_word;
-  logic     [ 63:0] hdr_word;
-  logic     [  7:0] pay_lanes;
-  logic     [  7:0] keep;
-  logic     [  7:0] next_mask [NUM_FIELDS];
-  logic     [ 63:0] next_data;
-  tx_word_t         next_word;
+  logic     [  2:0]      half_low;
+  logic     [  2:0]      half_high;
+  logic     [127:0]      half_pair;
+  logic     [  7:0][7:0] pay_word;
+  logic     [  7:0][7:0] hdr_word;
+  logic     [  7:0]      pay_lanes;
+  logic     [  7:0]      keep;
+  logic     [  7:0]      next_mask [NUM_FIELDS];
+  logic     [  7:0][7:0] next_data;
+  tx_word_t              next_word;
 
   assign half_low = 3'(next_k - k0_q - word_idx_t'(1));
   assign half_high = 3'(next_k - k0_q);
@@ -252,15 +245,13 @@ module yl_spec_late
 
   always_comb begin
     hdr_word = '0;
-    for (int w = 0; w < HdrWords; w++) begin
-      if (next_k == word_idx_t'(w)) hdr_word = hdr_q[64*w+:64];
+    foreach (hdr_q[w]) begin
+      if (next_k == word_idx_t'(w)) hdr_word = hdr_q[w];
     end
-    for (int i = 0; i < 8; i++) begin
-      next_data[8*i+:8] = pay_lanes[i] ? pay_word[8*i+:8] : hdr_word[8*i+:8];
-    end
-    for (int f = 0; f < NUM_FIELDS; f++) begin
-      logic        taken;
-      logic [63:0] value;
+    foreach (next_data[i]) next_data[i] = pay_lanes[i] ? pay_word[i] : hdr_word[i];
+    foreach (next_mask[f]) begin
+      logic            taken;
+      logic [7:0][7:0] value;
       taken = bind_i && (bind_field_i == FIELD_W'(f));
       value = taken ? bind_value_i : value_q[f];
       next_mask[f] = '0;
@@ -268,21 +259,19 @@ module yl_spec_late
         if (next_k == field_k_q[f]) next_mask[f] = field_m1_q[f];
         if (next_k == field_k_q[f] + word_idx_t'(1)) next_mask[f] = field_m2_q[f];
       end
-      for (int i = 0; i < 8; i++) begin
-        if (next_mask[f][i] && (bound_i[f] || taken)) begin
-          next_data[8*i+:8] = value[8*(field_end_q[f]-3'(i))+:8];
-        end
+      foreach (next_data[i]) begin
+        if (next_mask[f][i] && (bound_i[f] || taken)) next_data[i] = value[field_end_q[f]-3'(i)];
       end
     end
-    for (int i = 0; i < 8; i++) begin
-      if (!keep[i]) next_data[8*i+:8] = 8'h00;
+    foreach (next_data[i]) begin
+      if (!keep[i]) next_data[i] = 8'h00;
     end
     next_word = '{last: next_k == last_k_q, keep: keep, data: next_data};
   end
 
   // Hold bound values for the words after the bind
   always_ff @(posedge clk_i) begin
-    for (int f = 0; f < NUM_FIELDS; f++) begin
+    foreach (value_q[f]) begin
       if (bind_i && bind_field_i == FIELD_W'(f)) value_q[f] <= bind_value_i;
     end
   end
@@ -295,7 +284,7 @@ module yl_spec_late
       first_now_q <= '0;
       open_q      <= '1;
       last_q      <= 1'b0;
-      for (int f = 0; f < NUM_FIELDS; f++) cur_mask_q[f] <= '0;
+      cur_mask_q  <= '{default: '0};
     end else begin
       out_valid_q <= next_go;
       last_q      <= pres_valid && !stop_i && out_valid_q && out_q.last;
@@ -303,7 +292,7 @@ module yl_spec_late
         out_q   <= next_word;
         cur_k_q <= next_k;
       end
-      for (int f = 0; f < NUM_FIELDS; f++) begin
+      foreach (cur_mask_q[f]) begin
         cur_mask_q[f]  <= next_go ? next_mask[f] : '0;
         first_now_q[f] <= next_go && desc_i.field[f].used && (next_k == field_k_q[f]);
         if (init_i || arm_accept_i) begin
@@ -345,15 +334,21 @@ module yl_spec_late
   end
 
   // Word on the builder output, a bind in this cycle goes straight into its lanes
-  tx_word_t word;
+  tx_word_t            word;
+  logic     [7:0][7:0] word_data;
+  logic     [7:0][7:0] bind_bytes;
+
+  assign bind_bytes = bind_value_i;
 
   always_comb begin
-    word = tx_start_spec_i ? '{last: 1'b0, keep: 8'hFF, data: hdr_q[0+:64]} : out_q;
-    for (int i = 0; i < 8; i++) begin
+    word      = tx_start_spec_i ? '{last: 1'b0, keep: 8'hFF, data: hdr_q[0]} : out_q;
+    word_data = word.data;
+    foreach (word_data[i]) begin
       if (bind_i && cur_mask_q[bind_field_i][i] && !tx_start_spec_i) begin
-        word.data[8*i+:8] = bind_value_i[8*(field_end_q[bind_field_i]-3'(i))+:8];
+        word_data[i] = bind_bytes[field_end_q[bind_field_i]-3'(i)];
       end
     end
+    word.data = word_data;
   end
 
   assign word_valid_o = pres_valid;
@@ -363,15 +358,16 @@ module yl_spec_late
   assign abortable_o  = out_valid_q || last_q;
 
   // Fixup sums, one register for every set of fields whose bound value is not yet taken out
-  csum_t             fix_q       [NUM_SUBSETS];
-  csum_t             fix_src     [NUM_SUBSETS];
-  csum_t             fix_d       [NUM_SUBSETS];
-  csum_t             neg_word    [          4];
-  logic       [31:0] csa_one;
-  logic       [31:0] csa_two;
-  tpl_field_t        bind_field;
-  logic       [63:0] bind_masked;
-  logic              bind_swap;
+  csum_t                   fix_q       [NUM_SUBSETS];
+  csum_t                   fix_src     [NUM_SUBSETS];
+  csum_t                   fix_d       [NUM_SUBSETS];
+  csum_t                   neg_word    [          4];
+  logic       [ 3:0][15:0] bind_words;
+  logic       [31:0]       csa_one;
+  logic       [31:0]       csa_two;
+  tpl_field_t              bind_field;
+  logic       [63:0]       bind_masked;
+  logic                    bind_swap;
 
   assign bind_field  = init_i ? cand_desc_i.field[bind_field_i] : desc_i.field[bind_field_i];
   assign bind_masked = bind_value_i & width_mask(bind_field.width);
@@ -379,16 +375,15 @@ module yl_spec_late
   // The value's last byte at an even payload offset is a high byte, so the words are swapped
   assign bind_swap   = bind_field.offset[0] ^ bind_field.width[0];
 
+  assign bind_words  = bind_masked;
+
   always_comb begin
-    for (int j = 0; j < 4; j++) begin
-      neg_word[j] = bind_swap ? ~swap16(bind_masked[16*j+:16]) : ~bind_masked[16*j+:16];
-    end
+    foreach (neg_word[j]) neg_word[j] = bind_swap ? ~swap16(bind_words[j]) : ~bind_words[j];
     csa_one = eac_csa(neg_word[0], neg_word[1], neg_word[2]);
     csa_two = eac_csa(csa_one[31:16], csa_one[15:0], neg_word[3]);
-    for (int s = 0; s < NUM_SUBSETS; s++) begin
-      fix_src[s] = init_i ? tpl_base_i[cand_tpl_i] : fix_q[s];
-    end
-    for (int s = 0; s < NUM_SUBSETS; s++) begin
+    fix_src = fix_q;
+    if (init_i) fix_src = '{default: tpl_base_i[cand_tpl_i]};
+    foreach (fix_d[s]) begin
       logic [NUM_FIELDS-1:0] kept;
       logic [          31:0] csa_three;
       kept = NUM_FIELDS'(s) | (NUM_FIELDS'(1) << bind_field_i);
@@ -399,7 +394,7 @@ module yl_spec_late
   end
 
   always_ff @(posedge clk_i) begin
-    for (int s = 0; s < NUM_SUBSETS; s++) fix_q[s] <= fix_d[s];
+    fix_q <= fix_d;
   end
 
   // Fixup word into its lanes of the word in M1
@@ -437,7 +432,17 @@ module yl_spec_late
   end
 
   // Capture the payload as sent, after the merge
-  cap_wr_t cap_q;
+  cap_wr_t            cap_q;
+  logic    [7:0][7:0] merge_bytes;
+  logic    [7:0][7:0] pres_bytes;
+  logic    [7:0][7:0] merged;
+
+  assign merge_bytes = late_merge_o.data;
+  assign pres_bytes  = pres_data_q;
+
+  always_comb begin
+    foreach (merged[i]) merged[i] = late_merge_o.mask[i] ? merge_bytes[i] : pres_bytes[i];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,10 +452,7 @@ module yl_spec_late
       cap_q.session <= session_i;
       cap_q.offset  <= cap_base_q + BANK_OFFSET_W'({pres_k_q - k0_q, 3'b000});
       cap_q.keep    <= pres_keep_q & ((pres_k_q == k0_q) ? mask0_q : 8'hFF);
-      for (int i = 0; i < 8; i++) begin
-        cap_q.data[8*i+:8] <= late_merge_o.mask[i] ? late_merge_o.data[8*i+:8] :
-            pres_data_q[8*i+:8];
-      end
+      cap_q.data    <= merged;
     end
   end
 

@@ -29,13 +29,22 @@ package yl_spec_pkg;
     tpl_field_t [NUM_FIELDS-1:0] field;
   } tpl_desc_t;
 
-  // Frame header from the preamble word on, long enough for a SYN with options. The
-  // speculative staging path keeps the low 8 words of it.
-  localparam int unsigned HDR_WORDS = 9;
-  localparam int unsigned HDR_W = 64 * HDR_WORDS;
-  localparam int unsigned HDR_ROWS_W = 512;
+  // Frame geometry in bytes, counted from the destination MAC address
+  localparam int unsigned ETH_HDR_BYTES = 14;
+  localparam int unsigned VLAN_TAG_BYTES = 4;
+  localparam int unsigned IP_HDR_BYTES = 20;
+  localparam int unsigned TCP_HDR_BYTES = 20;
+  localparam int unsigned SYN_OPT_BYTES = 8;
+  localparam int unsigned PAYLOAD_BYTE = ETH_HDR_BYTES + IP_HDR_BYTES + TCP_HDR_BYTES;
 
-  typedef logic [HDR_W-1:0] frame_hdr_t;
+  // Bytes of the session header rows that hold the stored partial sums
+  localparam int unsigned SUMS_BYTE = 60;
+
+  // Frame header as words, long enough for a SYN with options. The speculative staging path
+  // keeps the low 8 words of it.
+  localparam int unsigned HDR_WORDS = 9;
+
+  typedef logic [HDR_WORDS-1:0][63:0] frame_hdr_t;
 
   // Byte offsets from the start of the IPv4 header
   localparam int unsigned OFF_IP_LEN = 2;
@@ -60,37 +69,39 @@ package yl_spec_pkg;
     logic [3:0]  wscale;
   } hdr_fields_t;
 
-  function automatic frame_hdr_t put16(frame_hdr_t hdr, int unsigned pos, logic [15:0] value);
-    hdr[8*pos+:8]     = value[15:8];
-    hdr[8*(pos+1)+:8] = value[7:0];
-    return hdr;
+  // Write the bytes of a big-endian 16-bit field that fall in word w of a header. A header of any
+  // length is built by calling these for each of its words.
+  function automatic logic [63:0] put16(logic [63:0] word, int unsigned w, int unsigned pos,
+                                        logic [15:0] value);
+    if ((pos >> 3) == w) word[8*(pos&7)+:8] = value[15:8];
+    if (((pos + 1) >> 3) == w) word[8*((pos+1)&7)+:8] = value[7:0];
+    return word;
   endfunction
 
-  function automatic frame_hdr_t put32(frame_hdr_t hdr, int unsigned pos, logic [31:0] value);
-    hdr = put16(hdr, pos, value[31:16]);
-    hdr = put16(hdr, pos + 2, value[15:0]);
-    return hdr;
+  function automatic logic [63:0] put32(logic [63:0] word, int unsigned w, int unsigned pos,
+                                        logic [31:0] value);
+    word = put16(word, w, pos, value[31:16]);
+    word = put16(word, w, pos + 2, value[15:0]);
+    return word;
   endfunction
 
-  // Overlay the per-frame fields on the two session header rows
-  function automatic frame_hdr_t place_fields(logic [HDR_ROWS_W-1:0] rows, int unsigned ip_base,
-                                              hdr_fields_t f);
-    frame_hdr_t hdr;
-    hdr = frame_hdr_t'(rows);
-    hdr[8*60+:32] = '0;
-    hdr = put16(hdr, ip_base + OFF_IP_LEN, f.ip_len);
-    hdr = put16(hdr, ip_base + OFF_IP_CSUM, f.ip_csum);
-    hdr = put32(hdr, ip_base + OFF_SEQ, f.seq);
-    hdr = put32(hdr, ip_base + OFF_ACK, f.ack);
-    hdr = put16(hdr, ip_base + OFF_DOFF, f.flag_word);
-    hdr = put16(hdr, ip_base + OFF_WND, f.wnd);
+  // Overlay the per-frame fields on word w of the session header rows
+  function automatic logic [63:0] place_fields(logic [63:0] word, int unsigned w,
+                                               int unsigned ip_base, hdr_fields_t f);
+    if (w == SUMS_BYTE / 8) word[8*(SUMS_BYTE%8)+:32] = '0;
+    word = put16(word, w, ip_base + OFF_IP_LEN, f.ip_len);
+    word = put16(word, w, ip_base + OFF_IP_CSUM, f.ip_csum);
+    word = put32(word, w, ip_base + OFF_SEQ, f.seq);
+    word = put32(word, w, ip_base + OFF_ACK, f.ack);
+    word = put16(word, w, ip_base + OFF_DOFF, f.flag_word);
+    word = put16(word, w, ip_base + OFF_WND, f.wnd);
     if (f.syn) begin
-      hdr = put16(hdr, ip_base + OFF_OPT, 16'h0204);
-      hdr = put16(hdr, ip_base + OFF_OPT + 2, f.mss);
-      hdr = put16(hdr, ip_base + OFF_OPT + 4, 16'h0103);
-      hdr = put16(hdr, ip_base + OFF_OPT + 6, {8'h03, 4'h0, f.wscale});
+      word = put16(word, w, ip_base + OFF_OPT, 16'h0204);
+      word = put16(word, w, ip_base + OFF_OPT + 2, f.mss);
+      word = put16(word, w, ip_base + OFF_OPT + 4, 16'h0103);
+      word = put16(word, w, ip_base + OFF_OPT + 6, {8'h03, 4'h0, f.wscale});
     end
-    return hdr;
+    return word;
   endfunction
 
   // Swap the bytes of a 16-bit word
@@ -106,7 +117,6 @@ package yl_spec_pkg;
     carry = (a & b) | (a & c) | (b & c);
     return {sum, carry[14:0], carry[15]};
   endfunction
-
 
   // Fold a wide integer sum to 16 bits
   function automatic csum_t fold24(logic [23:0] value);
