@@ -8,29 +8,30 @@ module yl_rtx_timers
     parameter int unsigned NumSessions = NUM_SESSIONS,
     localparam int unsigned IndexW = RECORD_W + 1
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           tick_i,
-    input  global_cfg_t                    cfg_i,
-    input  cmd_t                           cmd_i,
-    input  sess_status_t                   status_i       [NumSessions],
-    input  ack_note_t                      ack_note_i,
-    input  tx_note_t                       tx_note_i,
-    input  logic         [     IndexW-1:0] head_i         [NumSessions],
-    input  logic         [     IndexW-1:0] sent_i         [NumSessions],
-    input  logic         [NumSessions-1:0] unsent_valid_i,
-    input  len_t                           unsent_len_i   [NumSessions],
-    input  logic         [NumSessions-1:0] wnd_refused_i,
-    output logic                           walk_fetch_o,
-    output session_t                       walk_session_o,
-    output logic         [   RECORD_W-1:0] walk_index_o,
-    input  logic         [           63:0] walk_record_i,
-    output logic                           rtx_req_valid_o,
-    output tx_desc_t                       rtx_req_o,
-    input  logic                           rtx_req_pop_i,
-    output logic         [NumSessions-1:0] rtx_busy_o,
-    output tmr_evt_t                       tmr_evt_o,
-    output evt_t                           evt_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          tick_i,
+    input  global_cfg_t                   cfg_i,
+    input  cmd_t                          cmd_i,
+    input  tmr_status_t                   status_i       [NumSessions],
+    input  ack_note_t                     ack_note_i,
+    input  tx_note_t                      tx_note_i,
+    input  logic        [     IndexW-1:0] head_i         [NumSessions],
+    input  logic        [     IndexW-1:0] sent_i         [NumSessions],
+    input  logic        [NumSessions-1:0] unsent_valid_i,
+    input  len_t                          unsent_len_i   [NumSessions],
+    input  logic        [NumSessions-1:0] wnd_refused_i,
+    output logic                          walk_fetch_o,
+    output session_t                      walk_session_o,
+    output logic        [   RECORD_W-1:0] walk_index_o,
+    input  logic        [           63:0] walk_record_i,
+    output logic                          rtx_req_valid_o,
+    output tx_desc_t                      rtx_req_o,
+    input  logic                          rtx_req_pop_i,
+    output logic        [NumSessions-1:0] rtx_busy_o,
+    output logic        [NumSessions-1:0] reclaim_hold_o,
+    output tmr_evt_t                      tmr_evt_o,
+    output evt_t                          evt_o
 );
 
   localparam int unsigned SessionIdxW = (NumSessions > 1) ? $clog2(NumSessions) : 1;
@@ -78,6 +79,7 @@ module yl_rtx_timers
   logic     [NumSessions-1:0] wait_hit;
   logic     [NumSessions-1:0] note_hit;
   logic     [NumSessions-1:0] expire;
+  logic     [NumSessions-1:0] start;
 
   // Event drains
   logic     [NumSessions-1:0] tmr_pick;
@@ -102,6 +104,8 @@ module yl_rtx_timers
   tx_desc_t                   desc_q;
   logic                       withdraw;
   logic                       walk_sent_q;
+  logic                       wire_own_q;
+  logic     [     IndexW-1:0] wire_index_q;
 
   function automatic logic [NumSessions-1:0] rr_pick(input logic [NumSessions-1:0] req,
                                                      input logic [SessionIdxW-1:0] ptr);
@@ -140,15 +144,27 @@ module yl_rtx_timers
     end
   end
 
+  // Timeout of the sessions whose timers start in this cycle. At the top only the send port
+  // starts a timer, so one session starts a cycle. Sessions that start together must share
+  // their backoff count, which a_start_backoff checks.
+  logic  [3:0] start_backoff;
+  time_t       start_rto;
+
+  always_comb begin
+    start_backoff = '0;
+    for (int s = 0; s < NumSessions; s++) begin
+      start_backoff |= start[s] ? backoff_q[s] : '0;
+    end
+  end
+
+  assign start_rto = backoff_rto(cfg_i.rto_init, cfg_i.rto_max, start_backoff);
+
   // Timer of every session
   for (genvar s = 0; s < NumSessions; s++) begin : g_timer
-    logic  outstanding;
-    logic  synced;
-    logic  in_wait;
-    logic  starved;
-    time_t start_rto;
-
-    assign start_rto = backoff_rto(cfg_i.rto_init, cfg_i.rto_max, backoff_q[s]);
+    logic outstanding;
+    logic synced;
+    logic in_wait;
+    logic starved;
 
     assign in_wait = status_i[s].state == TCP_TIME_WAIT;
     assign synced = (status_i[s].state != TCP_CLOSED) && (status_i[s].state != TCP_SYN_SENT);
@@ -161,6 +177,11 @@ module yl_rtx_timers
                      (status_i[s].snd_una == status_i[s].snd_nxt) &&
                      ((unsent_valid_i[s] && ({16'd0, unsent_len_i[s]} > status_i[s].snd_wnd)) ||
                       wnd_refused_i[s]);
+
+    // Flag the branch below that starts the retransmission timer
+    assign start[s] = !open_hit[s] && !(in_wait && (!in_wait_q[s] || wait_hit[s])) &&
+                      !wait_q[s] && !ack_hit[s] && outstanding && !limit_q[s] &&
+                      (!run_q[s] || probe_q[s]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -304,6 +325,8 @@ module yl_rtx_timers
 
     assign rtx_busy_o[s] = back_pend_q[s] || fast_pend_q[s] || on_wire_q[s] ||
                            ((walk_q != WalkIdle) && (walk_session_q == session_t'(s)));
+
+    `YL_ASSERT(a_start_backoff, start[s] |-> (backoff_q[s] == start_backoff), clk_i, rst_ni)
   end
 
   // Drain timer expiries, retry limit first. A repeated FIN in this cycle takes back the
@@ -450,6 +473,47 @@ module yl_rtx_timers
       end
       default: ;
     endcase
+  end
+
+  // Hold the reclaim of records that a go-back still needs. The walk's own frame on the wire is
+  // known by its index, and a frame left from an earlier walk holds its whole session.
+  logic [IndexW-1:0] walk_head;
+  logic [IndexW-1:0] walk_lead;
+  logic [IndexW-1:0] wire_lead;
+  logic              head_passed;
+  logic              head_on_wire;
+
+  assign walk_head = head_i[walk_session_q];
+  assign walk_lead = walk_index_q - walk_head;
+  assign wire_lead = wire_index_q - walk_head;
+  assign head_passed = (walk_lead != '0) && (walk_lead <= IndexW'(NUM_RECORDS));
+  assign head_on_wire = (wire_lead == '0) || (wire_lead > IndexW'(NUM_RECORDS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wire_own_q <= 1'b0;
+    end else if ((walk_q == WalkOffer) && rtx_req_pop_i) begin
+      wire_own_q <= 1'b1;
+    end else if ((walk_q == WalkIdle) && (walk_pick != '0)) begin
+      wire_own_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((walk_q == WalkOffer) && rtx_req_pop_i) begin
+      wire_index_q <= walk_index_q;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      if (walk_session_q == session_t'(s)) begin
+        reclaim_hold_o[s] = ((walk_q != WalkIdle) && !head_passed) ||
+                            (on_wire_q[s] && (!wire_own_q || head_on_wire));
+      end else begin
+        reclaim_hold_o[s] = on_wire_q[s];
+      end
+    end
   end
 
   assign walk_fetch_o    = walk_q == WalkFetch;
