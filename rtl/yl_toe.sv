@@ -669,8 +669,10 @@ module yl_toe
                      clk_i, rst_n)
   end
 
-  // Scheduler waits in decisions. The counters read the scheduler's picks by hierarchical name,
-  // because no port carries them.
+  // Scheduler waits in decisions, counted over consecutive decisions in which the class or the
+  // session request stays eligible. A kill in the decision cycle restarts the count, because the
+  // pick of the killed session is dropped there without aging its class. The counters read the
+  // scheduler's picks by hierarchical name, because no port carries them.
   localparam int unsigned SchedAgeLimit = 4;
   localparam int unsigned ClassWaitBound = SchedAgeLimit + 2;
   localparam int unsigned SessionWaitBound = NumSessions * ClassWaitBound + NumSessions - 1;
@@ -682,9 +684,11 @@ module yl_toe
       if (!rst_n) begin
         class_lost_q[c] <= '0;
       end else if (u_tx_sched.decide) begin
-        if (u_tx_sched.class_win[c]) class_lost_q[c] <= '0;
-        else if (u_tx_sched.class_has[c] && class_lost_q[c] != '1)
+        if (u_tx_sched.class_win[c] || !u_tx_sched.class_has[c] || kill.valid) begin
+          class_lost_q[c] <= '0;
+        end else if (class_lost_q[c] != '1) begin
           class_lost_q[c] <= class_lost_q[c] + 3'd1;
+        end
       end
     end
 
@@ -712,10 +716,10 @@ module yl_toe
         data_elig_q <= u_tx_sched.data_elig[s];
         ctl_elig_q  <= u_tx_sched.ctl_elig[s];
         if (u_tx_sched.decide) begin
-          if (data_won) data_lost_q <= '0;
-          else if (data_elig_q && data_lost_q != '1) data_lost_q <= data_lost_q + 8'd1;
-          if (ctl_won) ctl_lost_q <= '0;
-          else if (ctl_elig_q && ctl_lost_q != '1) ctl_lost_q <= ctl_lost_q + 8'd1;
+          if (data_won || !data_elig_q || kill.valid) data_lost_q <= '0;
+          else if (data_lost_q != '1) data_lost_q <= data_lost_q + 8'd1;
+          if (ctl_won || !ctl_elig_q || kill.valid) ctl_lost_q <= '0;
+          else if (ctl_lost_q != '1) ctl_lost_q <= ctl_lost_q + 8'd1;
         end
       end
     end
