@@ -1111,12 +1111,12 @@ stays undecided, or when it runs past its time limit of 600 s. An unbounded
 proof holds in every reachable state. A bounded proof holds only for the
 first cycles after reset, up to the depth given in the table.
 
-Each proof wraps the real unit in a formal module at two sessions. The
-module models the unit's neighbours with ``assume`` statements, keeps shadow
-state, and states every property as an immediate assertion, because Yosys
-does not read SVA implications or sequences. Each property is written again
-as concurrent SVA, in the unit or at the top, so that Verilator checks it in
-every test.
+Each proof wraps the real unit in a formal module at two sessions, and one
+scheduler proof runs again at three. The module models the unit's neighbours
+with ``assume`` statements, keeps shadow state, and states every property as
+an immediate assertion, because Yosys does not read SVA implications or
+sequences. Each property is written again as concurrent SVA, in the unit or at
+the top, so that Verilator checks it in every test.
 
 .. list-table::
    :header-rows: 1
@@ -1134,50 +1134,114 @@ every test.
        allowed in :doc:`tx`
      - ``abc pdr``
      - unbounded
-     - 7 s
+     - 22 s
    * - ``tx_sched_wait``
-     - ``yl_tx_sched``: the waiting bounds of every ordinary class and
-       session request
-     - ``abc bmc3``
-     - 34 cycles
-     - 54 s
+     - ``yl_tx_sched``: the waiting bound of each ordinary class and of the
+       data and control request of each session
+     - k-induction, smtbmc yices
+     - unbounded
+     - 7 s
+   * - ``tx_sched_wait3``
+     - ``yl_tx_sched``: the same bounds at three sessions
+     - k-induction, smtbmc yices
+     - unbounded
+     - 9 s
    * - ``tcp_seq``
      - ``yl_tcp_state``: invariant 1, the sequence space advances only on
        commit
      - k-induction, smtbmc yices
      - unbounded
-     - 31 s
+     - 101 s
    * - ``tcp_ack``
      - ``yl_tcp_state``: invariant 4, an ACK beyond ``snd_nxt`` is never
        accepted
      - k-induction, smtbmc bitwuzla
      - unbounded
-     - 54 s
+     - 235 s
 
-The times are those of one ``make formal`` run on a shared machine, which
-took 2 min 26 s in all with the proofs run one after another on one core.
+The times are the wall-clock times of one ``make formal`` run held to two
+cores (``taskset -c 0,1``) on a shared machine with a load average above 30.
+The proofs run one after another and took 6 min 14 s in all, of which 2 min
+15 s was processor time.
 
 Scheduler
 ~~~~~~~~~
 
-The wrapper ``dv/unit/tx/formal/tx_sched_formal.sv`` models the builder's
-prep slot, the MAC's start and end, the arm checks and the kill, and counts
-every wait in descriptors handed to the builder while the request has been
-unmasked for four cycles. ``AgeLimit`` is 2 in both proofs instead of the
-RTL's 4, so that a pass-over of every class fits in a short trace. It is the
-smallest value at which the class bound holds: at 1 every class that loses
-once is aged, and aged retransmit and new-data requests can win in turn over
-an aged control request without end. At ``AgeLimit`` = 2 the bounds of
-:doc:`tx` are 4 decisions for a class and 9 for a session request.
+The scheduler proofs use the wrapper ``dv/unit/tx/formal/tx_sched_formal.sv``
+with ``AgeLimit`` = 2, at two sessions and, for ``tx_sched_wait3``, at three.
+It models the builder's prep slot, the MAC's start and end, the arm checks and
+the kill with ``assume`` statements. Each frame ends 1 to 8 cycles after its
+``tx_start``, its length chosen freely for every frame (``FrameLenW`` = 3),
+and the MAC may hold a start for any number of cycles. An armed session's
+frame in the prep slot is dropped unless it is a pure ACK decided while
+``ack_hold`` was low, and that pure ACK is eligible and counted like any other
+control request. ``cmd`` and ``rst_answer`` are tied low, so a killed session
+stays killed and no SYN_SENT answer is sent, and ``hdr_valid`` is tied high.
 
-The shortest trace that passes the control class over 4 times is 27 cycles
-long, and descriptors are at least 5 cycles apart, so the depth of 34 cycles
-covers the class bound of control. It does not cover the class bound of new
-data, which needs retransmissions to win in turn and passes new data over 4
-times in no trace of up to 34 cycles, nor the session bound of 9 decisions, which needs at least 10
-descriptors and so more than 50 cycles. Those two hold only up to 34 cycles
-after reset. The top-level assertions below check all three bounds in every
-test.
+``AgeLimit`` is 2 instead of the RTL's 4, so that every case of the aging
+fits in a short induction window. It is the smallest value that the RTL
+accepts.
+
+A request is ready once it has waited for 4 cycles in a row, the latency
+from a request to a pick. It waits while it is up, while its session has no
+frame granted, is not armed (a pure ACK excepted while ``ack_hold`` is low)
+and has no armed frame on the wire, and while the session is not killed (an
+RST excepted). A control request also restarts when its kind changes. The
+wrapper reads each decision from the scheduler by hierarchical name and
+counts, for each class and for the data and control request of each
+session, the decisions that the request loses while it stays ready. The
+count restarts when the request wins, when it is not ready at a decision,
+and at a decision in a kill cycle, where the pick of the killed session is
+dropped without aging its class. Each decision reaches the builder two
+cycles later. The proof shows:
+
+.. list-table:: Waiting bounds proved with ``AgeLimit`` = 2
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Wait, in consecutive decisions while ready
+     - Two sessions
+     - Three sessions
+   * - a ready class (retransmit, new data or control) loses at most
+       ``AgeLimit + 2``
+     - 4
+     - 4
+   * - a ready data or control request of a session loses at most
+       ``NumSessions * (AgeLimit + 2) + NumSessions - 1``
+     - 9
+     - 14
+
+The retransmit head is a single request, so its class bound is its own.
+
+The bounds are stated in decisions. The proofs cover every frame length from 1
+to 8 cycles and every delay of the builder and the MAC. The bounds need
+auxiliary invariants to be inductive, and these are proved with them. The
+scheduler's in-flight, slot, wire and speculative state match the wrapper's
+shadow state, and a ready request is always in the pick of its class at the
+decision. The retransmit class loses at most as many decisions as its age, the
+data class at most ``AgeLimit + 1``, and the control class at most 2 decisions
+once aged, with the ages of the other two classes constrained as the aging
+rule allows. A session waits at most the wait of its class plus
+``AgeLimit + 3`` for each other session that won the class during its wait,
+and each such session comes after it in the round-robin order that starts at
+the pointer, so none wins the class twice. Both waiting proofs use an induction depth of 8
+cycles.
+
+The count restarts when a request is masked, because the count over every
+eligible decision does not stay bounded. A masked request is invisible to the
+round-robin pointer, so it can be passed again after each mask. For example,
+session 0 keeps a data request while its own retransmissions win over it, and
+session 1's data is granted each time session 0 is in flight. A bounded search
+from reset (``abc bmc3``, with the inputs narrowed to this case) counts 10
+losses of session 0's data request at cycle 104, against a bound of 9. The
+bound table of :doc:`tx` counts over every eligible decision and does not hold
+in that case.
+
+At two sessions the one-frame-per-session rule alone keeps a ready session
+from being passed twice in its class, so ``tx_sched_wait`` does not depend on
+the round-robin pointers, and a stuck data or control pointer passes it.
+``tx_sched_wait3`` runs the same wrapper at three sessions, where the
+pointers decide, and it fails with either pointer stuck.
 
 Session state
 ~~~~~~~~~~~~~
@@ -1242,9 +1306,11 @@ Concurrent assertions
 
 The same properties are checked in every top-level test by the concurrent
 assertions at the end of ``yl_toe``. The scheduler's own assertions cover its
-grants, and the waiting bounds are counted at the top from the scheduler's
-picks at its RTL ``AgeLimit`` of 4 (6 decisions for a class, 223 for a
-session request).
+grants. The waiting bounds are counted at the top from the scheduler's own
+eligibility and picks, at its RTL ``AgeLimit`` of 4 and 32 sessions (6
+decisions for a class, 223 for a session request). As in the proof, a count
+restarts at a decision in which the class or request is not eligible, and at
+a decision in a kill cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1273,15 +1339,20 @@ session request).
      - an event with an ACK beyond ``snd_nxt`` changes neither ``snd_una`` nor
        ``snd_wnd`` in its cycle or the next
    * - ``a_class_wait_bound``
-     - a class with an eligible pick loses at most 6 decisions between wins
+     - a class loses at most 6 consecutive decisions in which it has an
+       eligible pick
    * - ``a_data_wait_bound``, ``a_ctl_wait_bound``
-     - an eligible session request loses at most 223 decisions before its own
+     - a session request loses at most 223 consecutive decisions in which it
+       is eligible
 
 Planted faults
 ~~~~~~~~~~~~~~
 
-Each proof was run once on a copy of the RTL with one line changed, to show
-that it can fail:
+Each proof was run on a copy of the RTL outside the repository with one line
+changed, to show that it can fail. An undecided proof counts as failed. Where
+a row gives a second result, it is a bounded search from reset with
+``abc bmc3`` that finds a failing trace, and for a class bound it checks the
+bounds without the auxiliary invariants (``-D BOUNDS_ONLY``):
 
 .. list-table::
    :header-rows: 1
@@ -1292,10 +1363,24 @@ that it can fail:
      - Result
    * - ``tx_sched``
      - ``yl_tx_sched``: ``busy`` without ``in_flight_q``
-     - fails, a session is granted again before its note (13 cycles)
+     - fails, a session is handed a second frame before its note (12 cycles)
    * - ``tx_sched_wait``
      - ``yl_tx_sched``: ``class_aged`` tied low (fixed priority)
-     - fails, new data is passed over a fifth time (26 cycles)
+     - undecided (induction counterexample); from reset, the new-data class
+       loses a fifth decision (28 cycles)
+   * - ``tx_sched_wait``
+     - ``yl_tx_sched``: ``ctl_armed_mask`` ignores ``ack_hold``, so the armed
+       session's pure ACK is never released
+     - fails, a ready pure ACK is missing from the control pick (5 cycles);
+       from reset, the control class loses a fifth decision (29 cycles)
+   * - ``tx_sched_wait3``
+     - ``yl_tx_sched``: ``ctl_ptr_q`` not advanced on a control win
+     - fails, a session wins the control class twice during another
+       session's wait (6 cycles)
+   * - ``tx_sched_wait3``
+     - ``yl_tx_sched``: ``data_ptr_q`` not advanced on a data win
+     - undecided (induction counterexample); from reset, a session wins the
+       data class twice during another session's wait (8 cycles)
    * - ``tcp_seq``
      - ``yl_tcp_state``: an ordinary commit moves the tail one byte too far
      - fails, the tail moves by more than the committed length (6 cycles
