@@ -190,10 +190,18 @@ Reclaim
 
 A head record is acknowledged when its end is at or before ``snd_una`` in
 32-bit wrapping arithmetic. The reclaim engine pops at most one acknowledged
-head a cycle over all sessions, chosen round robin, and never pops the head of
-a session whose ``rtx_busy_o`` bit is set. A session then fetches its next
-head, so one session reclaims one record every 5 cycles and a full ring of 32
-records empties in about 160 cycles. Nothing searches a RAM.
+head a cycle over all sessions, chosen round robin. A session then fetches its
+next head, so one session reclaims one record every 5 cycles and a full ring of
+32 records empties in about 160 cycles. Nothing searches a RAM.
+
+Reclaim goes on during a go-back, so the room follows the ACKs that arrive
+while the go-back is on the wire. It holds a session's head in two cases only:
+
+* The running walk of the session has not yet passed the head record.
+* The head is the record of a retransmission that is granted or on the wire,
+  until ``tx_note_i`` reports that frame. A frame that an earlier walk of the
+  session handed out holds every record of the session until its note,
+  because the walk that knew its record has moved on.
 
 OPEN
 ~~~~
@@ -208,11 +216,14 @@ Free space
 ----------
 
 ``bank_free_o[s]`` counts from the start of the line that holds the first byte
-of the oldest record not yet reclaimed:
+of the oldest record not yet reclaimed. Once reclaim has caught up, that is the
+oldest record not wholly acknowledged:
 
   ``bank_free = 4096 - (commit_tail - (oldest_seq & ~15))``
 
-With no record outstanding, ``oldest_seq`` is the commit tail itself.
+With no record outstanding, ``oldest_seq`` is the commit tail itself. When
+``snd_una`` lies on a segment boundary, as it does after the peer acknowledges
+whole segments, ``oldest_seq`` equals ``snd_una``.
 ``rec_free_o[s]`` is 32 minus the records between head and tail. Both are
 computed 13 and 6 bits wide from the next-state values and registered.
 
@@ -330,6 +341,12 @@ TIME_WAIT timer, and the rules below follow the TCP page (:doc:`tcp`):
        ``advanced`` and ``dup3`` clear).
      - ``TMR_TIME_WAIT``.
 
+The start value is computed once a cycle, from the backoff count of the
+sessions whose timers start in that cycle. Timers of several sessions can start
+together only with equal backoff counts, and an assertion checks it. In
+``yl_toe`` a timer starts only when the send port moves ``snd_nxt``, which it
+does for one session a cycle.
+
 A walk reads one record at a time and skips a record that ``snd_una`` already
 covers. A record that ``snd_una`` comes to cover while it is offered on
 ``rtx_req_o`` is withdrawn. The walk then goes on with the next record, or
@@ -352,6 +369,26 @@ even in the expiry cycle, and it takes back an expiry of the previous cycle
 that still waits for ``tmr_evt_o``. An expiry that has already left on
 ``tmr_evt_o`` is dropped by ``yl_tcp_state``, which drops a TIME_WAIT expiry
 arriving in the cycle it applies the repeated FIN or in the next one.
+
+Countdowns instead of a timer wheel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements name an RTO timer wheel. The unit keeps one countdown per
+session instead, and all 32 countdowns move on the same ``tick_i``. A wheel
+files every running timer in the slot of its deadline and serves one slot a
+tick. It needs a list per slot in a RAM, an unlink and a relink whenever a
+timer restarts, which an ACK can cause in every cycle, and a cycle per session
+to drain a slot that many deadlines share. The countdowns give every expiry on
+its own tick, whatever the other sessions do, and no logic walks a list.
+
+The countdowns cost 24,668 of the 41,972 cells of ``yl_rtx_timers``, 1,536 of
+them flip-flops. The figure counts the counters together with the timeout
+registers that reload them (the current RTO and the probe timeout of every
+session). It comes from a generic Yosys synthesis of the unit alone
+(``synth -flatten``, cells of the Yosys gate library, not ASAP7 cells), run
+once as shipped and once on a copy whose expiry follows ``tick_i`` alone, which
+removes the counters and their registers. No make target runs this
+comparison.
 
 Retransmit queue
 ~~~~~~~~~~~~~~~~
@@ -382,9 +419,10 @@ frame committed after the expiry.
 
 ``rtx_busy_o[s]`` is high from the cycle after the expiry or duplicate ACK
 until the walk has ended and ``tx_note_i`` of class ``CLS_RTX`` has reported
-the last frame it handed out. Reclaim skips the session while the bit is
-high, so no record is reclaimed while its retransmission is granted or on the
-wire.
+the last frame it handed out. Reclaim does not follow this bit. It pops the
+records that the walk has passed and that are not on the wire (see
+Reclaim), so no record is reclaimed while its retransmission is granted or on
+the wire, and an ACK during the go-back frees room before the go-back ends.
 
 ``wnd_refused_i`` comes from ``yl_tcp_state``, which records an ARM refused
 with ``REFUSE_WINDOW`` until ``snd_wnd`` changes (see :doc:`tcp_state`).
@@ -399,8 +437,10 @@ segment that is sent and not fully acknowledged, and of the segment being
 sent or retransmitted. Each cycle, ``bank_free_o`` and ``rec_free_o`` must
 match the model with some number of reclaimed records between none and all
 acknowledged ones, with a bound of 1500 cycles per record after the last busy
-cycle of the session. After traffic drains and everything is acknowledged,
-the room must be exact. Every timer event and RETRANSMIT event must be
+cycle of the session. A record that is being retransmitted must not be
+reclaimed from the cycle it is popped until two cycles after its note. After
+traffic drains and everything is acknowledged, the room must be exact. Every
+timer event and RETRANSMIT event must be
 predicted by the reference timers, and every predicted one must appear within
 80 cycles.
 
@@ -450,6 +490,11 @@ predicted by the reference timers, and every predicted one must appear within
        RTO while a 256-byte frame is captured with its record pushed during the
        go-back, the next RTO resending the frame, an RTO in the cycle of the
        commit point
+   * - ``goback_room``
+     - six segments, a go-back with one resend out and back, an ACK of three
+       records while the second is offered (the room follows within 100
+       cycles and a 1460-byte order is taken during the go-back), an ACK of
+       the record on the wire (held until its note) and of the next one
    * - ``timers_random_*``
      - the random mix with ticks, windows that force probes, duplicate ACKs,
        a reference timer per session and a check of every retransmitted

@@ -11,7 +11,7 @@ module tx_sched_formal
     input logic         [NumSessions-1:0]      data_req_i,
     input logic         [NumSessions-1:0]      ctl_req_i,
     input logic         [NumSessions-1:0][2:0] ctl_kind_i,
-    input sess_status_t [NumSessions-1:0]      status_i,
+    input sched_status_t [NumSessions-1:0]      status_i,
     input len_t         [NumSessions-1:0]      unsent_len_i,
     input csum_t        [NumSessions-1:0]      unsent_sum_i,
     input logic                                rtx_req_valid_i,
@@ -34,7 +34,7 @@ module tx_sched_formal
   localparam int unsigned SessionBound = NumSessions * ClassBound + NumSessions - 1;
   localparam int unsigned Settle = 4;
 
-  sess_status_t                   status        [NumSessions];
+  sched_status_t                   status        [NumSessions];
   ctl_kind_e                      ctl_kind      [NumSessions];
   seq_t                           no_answer_seq [NumSessions];
   len_t                           unsent_len    [NumSessions];
