@@ -6,27 +6,27 @@ module tx_sched_formal
     parameter int unsigned NumSessions = 2,
     parameter int unsigned FrameLenW   = 3
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic         [NumSessions-1:0]      data_req_i,
-    input logic         [NumSessions-1:0]      ctl_req_i,
-    input logic         [NumSessions-1:0][2:0] ctl_kind_i,
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic          [NumSessions-1:0]      data_req_i,
+    input logic          [NumSessions-1:0]      ctl_req_i,
+    input logic          [NumSessions-1:0][2:0] ctl_kind_i,
     input sched_status_t [NumSessions-1:0]      status_i,
-    input len_t         [NumSessions-1:0]      unsent_len_i,
-    input csum_t        [NumSessions-1:0]      unsent_sum_i,
-    input logic                                rtx_req_valid_i,
-    input tx_desc_t                            rtx_req_i,
-    input logic                                prep_delay_i,
-    input seq_t                                frame_ack_i,
-    input logic                                start_ok_next_i,
-    input logic         [  FrameLenW-1:0]      frame_len_i,
-    input logic                                spec_armed_i,
-    input logic                                spec_reserve_i,
-    input logic                                spec_go_i,
-    input logic                                spec_ack_hold_i,
-    input session_t                            spec_session_i,
-    input logic                                kill_valid_i,
-    input session_t                            kill_session_i
+    input len_t          [NumSessions-1:0]      unsent_len_i,
+    input csum_t         [NumSessions-1:0]      unsent_sum_i,
+    input logic                                 rtx_req_valid_i,
+    input tx_desc_t                             rtx_req_i,
+    input logic                                 prep_delay_i,
+    input seq_t                                 frame_ack_i,
+    input logic                                 start_ok_next_i,
+    input logic          [  FrameLenW-1:0]      frame_len_i,
+    input logic                                 spec_armed_i,
+    input logic                                 spec_reserve_i,
+    input logic                                 spec_go_i,
+    input logic                                 spec_ack_hold_i,
+    input session_t                             spec_session_i,
+    input logic                                 kill_valid_i,
+    input session_t                             kill_session_i
 );
 
   localparam int unsigned AgeLimit = 2;
@@ -35,22 +35,22 @@ module tx_sched_formal
   localparam int unsigned Settle = 4;
 
   sched_status_t                   status        [NumSessions];
-  ctl_kind_e                      ctl_kind      [NumSessions];
-  seq_t                           no_answer_seq [NumSessions];
-  len_t                           unsent_len    [NumSessions];
-  csum_t                          unsent_sum    [NumSessions];
-  logic                           rtx_req_pop;
-  logic                           prep_valid;
-  tx_desc_t                       prep_desc;
-  logic                           prep_ready;
-  logic                           prep_done;
-  logic                           tx_start;
-  logic                           tx_start_spec;
-  tx_note_t                       tx_note;
-  logic         [NumSessions-1:0] in_flight;
-  tx_end_t                        tx_end;
-  spec_sched_t                    spec;
-  kill_t                          kill;
+  ctl_kind_e                       ctl_kind      [NumSessions];
+  seq_t                            no_answer_seq [NumSessions];
+  len_t                            unsent_len    [NumSessions];
+  csum_t                           unsent_sum    [NumSessions];
+  logic                            rtx_req_pop;
+  logic                            prep_valid;
+  tx_desc_t                        prep_desc;
+  logic                            prep_ready;
+  logic                            prep_done;
+  logic                            tx_start;
+  logic                            tx_start_spec;
+  tx_note_t                        tx_note;
+  logic          [NumSessions-1:0] in_flight;
+  tx_end_t                         tx_end;
+  spec_sched_t                     spec;
+  kill_t                           kill;
 
   assign spec = '{
           armed: spec_armed_i,
