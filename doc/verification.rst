@@ -1414,7 +1414,7 @@ bounds without the auxiliary invariants (``-D BOUNDS_ONLY``):
      - Result
    * - ``tx_sched``
      - ``yl_tx_sched``: ``busy`` without ``in_flight_q``
-     - fails, a session is handed a second frame before its note (12 cycles)
+     - fails, a session is handed a second frame before its note (11 cycles)
    * - ``tx_sched_wait``
      - ``yl_tx_sched``: ``class_aged`` tied low (fixed priority)
      - undecided (induction counterexample); from reset, the new-data class
