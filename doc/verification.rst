@@ -1185,35 +1185,35 @@ the top, so that Verilator checks it in every test.
        allowed in :doc:`tx`
      - ``abc pdr``
      - unbounded
-     - 22 s
+     - 5 s
    * - ``tx_sched_wait``
      - ``yl_tx_sched``: the waiting bound of each ordinary class and of the
        data and control request of each session
      - k-induction, smtbmc yices
-     - unbounded
-     - 7 s
+     - unbounded (induction length 4)
+     - 2 s
    * - ``tx_sched_wait3``
      - ``yl_tx_sched``: the same bounds at three sessions
      - k-induction, smtbmc yices
-     - unbounded
-     - 9 s
+     - unbounded (induction length 4)
+     - 5 s
    * - ``tcp_seq``
      - ``yl_tcp_state``: invariant 1, the sequence space advances only on
        commit
      - k-induction, smtbmc yices
      - unbounded
-     - 101 s
+     - 36 s
    * - ``tcp_ack``
      - ``yl_tcp_state``: invariant 4, an ACK beyond ``snd_nxt`` is never
        accepted
      - k-induction, smtbmc bitwuzla
      - unbounded
-     - 235 s
+     - 99 s
 
 The times are the wall-clock times of one ``make formal`` run held to two
 cores (``taskset -c 0,1``) on a shared machine with a load average above 30.
-The proofs run one after another and took 6 min 14 s in all, of which 2 min
-15 s was processor time.
+The proofs run one after another and took 2 min 28 s in all, of which 1 min
+29 s was processor time.
 
 Scheduler
 ~~~~~~~~~
@@ -1275,8 +1275,8 @@ once aged, with the ages of the other two classes constrained as the aging
 rule allows. A session waits at most the wait of its class plus
 ``AgeLimit + 3`` for each other session that won the class during its wait,
 and each such session comes after it in the round-robin order that starts at
-the pointer, so none wins the class twice. Both waiting proofs use an induction depth of 8
-cycles.
+the pointer, so none wins the class twice. Both waiting proofs run to a depth of 8 cycles,
+and their induction closes at a length of 4.
 
 The count restarts when a request is masked, because the count over every
 eligible decision does not stay bounded. A masked request is invisible to the
