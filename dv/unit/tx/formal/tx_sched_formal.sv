@@ -448,7 +448,7 @@ module tx_sched_formal
     end
   end
 
-  // Sessions that won the class during the current wait of each session
+  // Record the sessions that won the class during each session's wait
   logic [NumSessions-1:0] data_passed_q[NumSessions];
   logic [NumSessions-1:0] ctl_passed_q [NumSessions];
 
@@ -492,7 +492,7 @@ module tx_sched_formal
   end
 
 `ifndef BOUNDS_ONLY
-  // Induction invariants: the scheduler's own state against the shadow state
+  // Match the scheduler's state to the shadow state, so that the bounds are inductive
   logic drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -565,7 +565,7 @@ module tx_sched_formal
     end
   end
 
-  // Class waits against the scheduler's ages
+  // Bound each class wait by the scheduler's ages
   logic [1:0] age[3];
 
   assign age[0] = u_dut.age_q[0];
@@ -586,7 +586,7 @@ module tx_sched_formal
     end
   end
 
-  // Session waits against the class waits and the round-robin pointers. A session that won the
+  // Bound each session wait by its class wait and the round-robin order. A session that won the
   // class during a wait comes after the waiting session in the order that starts at the pointer.
   function automatic session_t rr_rank(session_t session, session_t ptr);
     session_t start;
@@ -632,7 +632,7 @@ module tx_sched_formal
     end
   end
 
-  // A ready class is seen by the decision
+  // Check that a ready class has a pick at the decision
   always_comb begin
     if (rst_ni && decide && !kill.valid) begin
       assert ((class_ready & ~class_has) == '0);
