@@ -1279,7 +1279,7 @@ the pointer, so none wins the class twice. Both waiting proofs run to a depth of
 and their induction closes at a length of 4.
 
 The count restarts when a request is masked, because the count over every
-eligible decision does not stay bounded. A masked request is invisible to the
+eligible decision exceeds the bound. A masked request is invisible to the
 round-robin pointer, so it can be passed again after each mask. For example,
 session 0 keeps a data request while its own retransmissions win over it, and
 session 1's data is granted each time session 0 is in flight. A bounded search
