@@ -78,6 +78,14 @@ foreach corner {WC BC} {
   }
 }
 
+# Report the clock tree insertion delay
+# The port budget assumes the neighbour flops see clk_insertion of the SDC, so the
+# latency found here shows how far that assumption is off at each corner.
+foreach corner {WC BC} {
+  puts "clock latency at $corner"
+  report_clock_latency -clocks [get_clocks clk_i] -scenes $corner -digits 1
+}
+
 # Check that every port is constrained
 check_setup -verbose -unconstrained_endpoints -no_clock -loops
 
