@@ -197,6 +197,10 @@ leaves the cycle free, the model checks a bound instead:
   followed by a pure ACK.
 * A segment is sent again only after ``RTO_INIT - 1`` ticks or after the third
   duplicate ACK.
+* While the fast retransmit of a record is granted or on the wire, and up to
+  4 cycles after its frame, an ARM may also be refused with
+  ``REFUSE_ROOM`` for room counted from that record, because the record is
+  not reclaimed before its resend has left even when an ACK covers it.
 * Every event must match a cause that the model has already seen, with merged
   events counted once each. A code that was pending for more than 64 cycles
   must drain before any later code of the same session, and an ORDER_DROPPED

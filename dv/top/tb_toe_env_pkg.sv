@@ -245,6 +245,8 @@ package tb_toe_env_pkg;
       s.rst_seq_alt_valid = 0;
       s.killed_whole_valid = 0;
       s.fast_rtx_allowed = 0;
+      s.fast_rtx_head = -1;
+      s.fast_rtx_done = -1;
       s.goback_next   = -1;
       s.peer_state    = PEER_LISTEN;
       s.peer_received.delete();
@@ -965,6 +967,7 @@ package tb_toe_env_pkg;
           s.dup_acks_sent++;
           if (s.dup_acks_sent == 3) begin
             s.fast_rtx_allowed = 1;
+            s.fast_rtx_head    = first_live(s);
             s.rtx_allowance++;
           end
         end else if (f.ack != s.snd_una) begin
@@ -1302,6 +1305,7 @@ package tb_toe_env_pkg;
         // The model sees a frame at its end, so a go-back frame may end after a third duplicate ACK
         if (s.fast_rtx_allowed && !continuing) begin
           s.fast_rtx_allowed = 0;
+          s.fast_rtx_done    = item.end_cycle;
           s.fast_rtx_frames++;
           s.goback_next = -1;
         end else begin
@@ -1763,6 +1767,14 @@ package tb_toe_env_pkg;
       view.window       = int'(s.right_edge - s.snd_nxt);
       view.bank_free    = s.bank_free();
       view.records_full = s.segments.size() - live >= NUM_RECORDS;
+
+      // A fast retransmit holds its record until its frame has left, even once it is acknowledged
+      if (s.fast_rtx_head >= 0 && s.fast_rtx_head < live &&
+          (s.fast_rtx_allowed || cycle <= s.fast_rtx_done + 4)) begin
+        view.room_held      = 1;
+        view.records_held   = s.segments.size() - s.fast_rtx_head >= NUM_RECORDS;
+        view.bank_free_held = 4096 - ((s.commit_tail - (s.segments[s.fast_rtx_head].seq & ~32'd15)) & 32'hFFFF);
+      end
       return view;
     endfunction
 
@@ -1784,7 +1796,7 @@ package tb_toe_env_pkg;
     function bit [15:0] arm_allowed(arm_view_t view, toe_template shape);
       bit [15:0] allowed;
       allowed = 0;
-      for (int combo = 0; combo < 32; combo++) begin
+      for (int combo = 0; combo < 64; combo++) begin
         bit busy;
         bit ingress;
         bit unsent;
@@ -1815,6 +1827,10 @@ package tb_toe_env_pkg;
         if (combo[4]) begin
           if (!view.ingress_late) continue;
           ingress = 1;
+        end
+        if (combo[5]) begin
+          if (!view.room_held) continue;
+          room = view.records_held || view.bank_free_held < shape.length;
         end
         allowed[arm_reason(view, shape, busy, ingress, unsent, retransmit, room)] = 1;
       end

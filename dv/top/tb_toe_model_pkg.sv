@@ -102,6 +102,8 @@ package tb_toe_model_pkg;
     longint     time_wait_entry = -1;
     int         dup_acks_sent;
     bit         fast_rtx_allowed;
+    int         fast_rtx_head = -1;
+    longint     fast_rtx_done = -1;
     int unsigned rtx_allowance;
     int unsigned rtx_events;
 
@@ -297,6 +299,9 @@ package tb_toe_model_pkg;
     int          window;
     int unsigned bank_free;
     bit          records_full;
+    bit          room_held;
+    bit          records_held;
+    int unsigned bank_free_held;
     int unsigned eff_mss;
     bit [31:0]   commit_tail;
     bit [31:0]   rcv_nxt;
