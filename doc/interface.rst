@@ -371,6 +371,15 @@ FCS byte is on ``xgmii_rxd_i`` in cycle ``c`` is seen by an ARM whose check
 cycle is ``c + 5`` or later, and never by one whose check cycle is ``c + 3``
 or earlier. With the check cycle in ``c + 4`` the order is free.
 
+Room and records freed by an ACK follow the reclaim of the retransmit buffer,
+which frees at most one record a cycle. A record whose resend is granted or
+on the wire is not reclaimed until that resend has ended, even when an ACK
+already covers it. The first record it holds back is freed two cycles after
+the retransmission stops counting as in progress, so an ARM whose check
+cycle falls in the two cycles after the last ``REFUSE_RETRANSMIT`` answer of
+that retransmission can be refused with ``REFUSE_ROOM`` although every
+record of the session is acknowledged.
+
 Reservation and start
 ~~~~~~~~~~~~~~~~~~~~~
 
