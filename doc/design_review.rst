@@ -324,4 +324,5 @@ Code review
      - A kill in the commit point's cycle no longer stops the commit, so the
        RST carries the sequence after the frame.
      - ``unit/spec`` disarm (kill one cycle before, at and one cycle after
-       the commit point)
+       the commit point), ``top/kill_commit_point_abort``,
+       ``top/kill_commit_point_retry_limit``, ``top/rst_commit_point_boundary``
