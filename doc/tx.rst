@@ -612,11 +612,14 @@ the unit keeps one register for every subset ``K`` of the fields,
 which makes ``X = V({})``. At the arm every ``V(K)`` is loaded with ``P``. A
 BIND of field ``f`` with contribution ``B`` sets ``V(K) = V(K + f) - B`` for
 every ``K`` without ``f`` and leaves the others unchanged. In the bind cycle
-the value is masked, swapped and inverted, reduced by two end-around
-carry-save levels, merged with ``V(K + f)`` by one more, and finished by a
-16-bit end-around add built as a carry select. The result is registered, so
-``late_merge`` in the next cycle comes straight from a register. A field and
-the fixup in one word therefore reach the lane in the same cycle.
+the value is masked, swapped and inverted as each of the four fields would
+take it, and each copy is reduced by two end-around carry-save levels. The
+widths and offsets of the fields come from registers, so the field number of
+the request only selects one of the four results, which is merged with
+``V(K + f)`` by one more carry-save level and finished by a 16-bit end-around
+add built as a carry select. The result is registered, so ``late_merge`` in
+the next cycle comes straight from a register. A field and the fixup in one
+word therefore reach the lane in the same cycle.
 
 A zero result is sent as 0xFFFF, the negative zero of this adder, unless
 both adder inputs are zero, which gives 0x0000. Either zero leaves the

@@ -358,36 +358,40 @@ module yl_spec_late
   assign abortable_o  = out_valid_q || last_q;
 
   // Fixup sums, one register for every set of fields whose bound value is not yet taken out
-  csum_t                   fix_q       [NUM_SUBSETS];
-  csum_t                   fix_src     [NUM_SUBSETS];
-  csum_t                   fix_d       [NUM_SUBSETS];
-  csum_t                   neg_word    [          4];
-  logic       [ 3:0][15:0] bind_words;
-  logic       [31:0]       csa_one;
-  logic       [31:0]       csa_two;
-  tpl_field_t              bind_field;
-  logic       [63:0]       bind_masked;
-  logic                    bind_swap;
+  csum_t            fix_q     [NUM_SUBSETS];
+  csum_t            fix_src   [NUM_SUBSETS];
+  csum_t            fix_d     [NUM_SUBSETS];
+  logic      [31:0] field_csa [ NUM_FIELDS];
+  logic      [31:0] bind_csa;
+  tpl_desc_t        bind_desc;
 
-  assign bind_field  = init_i ? cand_desc_i.field[bind_field_i] : desc_i.field[bind_field_i];
-  assign bind_masked = bind_value_i & width_mask(bind_field.width);
-
-  // The value's last byte at an even payload offset is a high byte, so the words are swapped
-  assign bind_swap   = bind_field.offset[0] ^ bind_field.width[0];
-
-  assign bind_words  = bind_masked;
+  // Reduce the value once for every field, so that the field of the request only selects a
+  // result. Its decode and width mask would otherwise follow the input delay.
+  assign bind_desc = init_i ? cand_desc_i : desc_i;
 
   always_comb begin
-    foreach (neg_word[j]) neg_word[j] = bind_swap ? ~swap16(bind_words[j]) : ~bind_words[j];
-    csa_one = eac_csa(neg_word[0], neg_word[1], neg_word[2]);
-    csa_two = eac_csa(csa_one[31:16], csa_one[15:0], neg_word[3]);
-    fix_src = fix_q;
+    foreach (field_csa[f]) begin
+      logic [ 3:0][15:0] words;
+      logic [ 3:0][15:0] neg_words;
+      logic              swap;
+      logic [31:0]       csa_one;
+      words = bind_value_i & width_mask(bind_desc.field[f].width);
+
+      // The value's last byte at an even payload offset is a high byte, so the words are swapped
+      swap  = bind_desc.field[f].offset[0] ^ bind_desc.field[f].width[0];
+      foreach (neg_words[j]) neg_words[j] = swap ? ~swap16(words[j]) : ~words[j];
+      csa_one = eac_csa(neg_words[0], neg_words[1], neg_words[2]);
+      field_csa[f] = eac_csa(csa_one[31:16], csa_one[15:0], neg_words[3]);
+    end
+    bind_csa = field_csa[bind_field_i];
+
+    fix_src  = fix_q;
     if (init_i) fix_src = '{default: tpl_base_i[cand_tpl_i]};
     foreach (fix_d[s]) begin
       logic [NUM_FIELDS-1:0] kept;
       logic [          31:0] csa_three;
       kept = NUM_FIELDS'(s) | (NUM_FIELDS'(1) << bind_field_i);
-      csa_three = eac_csa(fix_src[kept], csa_two[31:16], csa_two[15:0]);
+      csa_three = eac_csa(fix_src[kept], bind_csa[31:16], bind_csa[15:0]);
       fix_d[s] = (bind_i && (kept != NUM_FIELDS'(s))) ?
           csum_add(csa_three[31:16], csa_three[15:0]) : fix_src[s];
     end
@@ -459,7 +463,7 @@ module yl_spec_late
   assign cap_wr_o = cap_q;
 
   logic unused_late;
-  assign unused_late = ^{bind_field.used, cand_desc_i.valid, cand_desc_i.len, desc_i.valid};
+  assign unused_late = ^{bind_desc.valid, bind_desc.len, desc_i.valid};
 
   `YL_ASSERT(a_stream_live, pres_valid |-> live_i, clk_i, rst_ni)
   `YL_ASSERT(a_start_staged, tx_start_spec_i |-> !out_valid_q, clk_i, rst_ni)
