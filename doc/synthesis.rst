@@ -330,4 +330,12 @@ tree or routing.
 The earlier figures of this target (``yl_rx_parse`` +265 ps, ``yl_tcp_state``
 +248 ps at floorplan) were measured with per-unit configs, the reset false
 path of the top and older RTL. The target has not been run with the present
-config.
+config on those units.
+
+``yl_spec_late`` (21,768 cells after synthesis, 2,240 flops, 2,748 µm²) has
+a worst setup slack of +140.8 ps at WC after global placement, on a path from
+``init_i`` into ``fix_q``. From the bind request into ``fix_q`` the worst
+slack is +397.9 ps from ``bind_field_i`` and +360.5 ps from ``bind_value_i``
+(``report_checks -from`` on the same placed database). Note that this run
+gives every input the top's input delay of 470.6 ps, also ``init_i`` and
+``desc_i``, which on the die come from registers of ``yl_spec_arm``.
