@@ -6,27 +6,27 @@ module tx_sched_formal
     parameter int unsigned NumSessions = 2,
     parameter int unsigned FrameLenW   = 3
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic         [NumSessions-1:0]      data_req_i,
-    input logic         [NumSessions-1:0]      ctl_req_i,
-    input logic         [NumSessions-1:0][2:0] ctl_kind_i,
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic          [NumSessions-1:0]      data_req_i,
+    input logic          [NumSessions-1:0]      ctl_req_i,
+    input logic          [NumSessions-1:0][2:0] ctl_kind_i,
     input sched_status_t [NumSessions-1:0]      status_i,
-    input len_t         [NumSessions-1:0]      unsent_len_i,
-    input csum_t        [NumSessions-1:0]      unsent_sum_i,
-    input logic                                rtx_req_valid_i,
-    input tx_desc_t                            rtx_req_i,
-    input logic                                prep_delay_i,
-    input seq_t                                frame_ack_i,
-    input logic                                start_ok_next_i,
-    input logic         [  FrameLenW-1:0]      frame_len_i,
-    input logic                                spec_armed_i,
-    input logic                                spec_reserve_i,
-    input logic                                spec_go_i,
-    input logic                                spec_ack_hold_i,
-    input session_t                            spec_session_i,
-    input logic                                kill_valid_i,
-    input session_t                            kill_session_i
+    input len_t          [NumSessions-1:0]      unsent_len_i,
+    input csum_t         [NumSessions-1:0]      unsent_sum_i,
+    input logic                                 rtx_req_valid_i,
+    input tx_desc_t                             rtx_req_i,
+    input logic                                 prep_delay_i,
+    input seq_t                                 frame_ack_i,
+    input logic                                 start_ok_next_i,
+    input logic          [  FrameLenW-1:0]      frame_len_i,
+    input logic                                 spec_armed_i,
+    input logic                                 spec_reserve_i,
+    input logic                                 spec_go_i,
+    input logic                                 spec_ack_hold_i,
+    input session_t                             spec_session_i,
+    input logic                                 kill_valid_i,
+    input session_t                             kill_session_i
 );
 
   localparam int unsigned AgeLimit = 2;
@@ -35,22 +35,22 @@ module tx_sched_formal
   localparam int unsigned Settle = 4;
 
   sched_status_t                   status        [NumSessions];
-  ctl_kind_e                      ctl_kind      [NumSessions];
-  seq_t                           no_answer_seq [NumSessions];
-  len_t                           unsent_len    [NumSessions];
-  csum_t                          unsent_sum    [NumSessions];
-  logic                           rtx_req_pop;
-  logic                           prep_valid;
-  tx_desc_t                       prep_desc;
-  logic                           prep_ready;
-  logic                           prep_done;
-  logic                           tx_start;
-  logic                           tx_start_spec;
-  tx_note_t                       tx_note;
-  logic         [NumSessions-1:0] in_flight;
-  tx_end_t                        tx_end;
-  spec_sched_t                    spec;
-  kill_t                          kill;
+  ctl_kind_e                       ctl_kind      [NumSessions];
+  seq_t                            no_answer_seq [NumSessions];
+  len_t                            unsent_len    [NumSessions];
+  csum_t                           unsent_sum    [NumSessions];
+  logic                            rtx_req_pop;
+  logic                            prep_valid;
+  tx_desc_t                        prep_desc;
+  logic                            prep_ready;
+  logic                            prep_done;
+  logic                            tx_start;
+  logic                            tx_start_spec;
+  tx_note_t                        tx_note;
+  logic          [NumSessions-1:0] in_flight;
+  tx_end_t                         tx_end;
+  spec_sched_t                     spec;
+  kill_t                           kill;
 
   assign spec = '{
           armed: spec_armed_i,
@@ -448,7 +448,7 @@ module tx_sched_formal
     end
   end
 
-  // Sessions that won the class during the current wait of each session
+  // Record the sessions that won the class during each session's wait
   logic [NumSessions-1:0] data_passed_q[NumSessions];
   logic [NumSessions-1:0] ctl_passed_q [NumSessions];
 
@@ -492,7 +492,7 @@ module tx_sched_formal
   end
 
 `ifndef BOUNDS_ONLY
-  // Induction invariants: the scheduler's own state against the shadow state
+  // Match the scheduler's state to the shadow state, so that the bounds are inductive
   logic drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -565,7 +565,7 @@ module tx_sched_formal
     end
   end
 
-  // Class waits against the scheduler's ages
+  // Bound each class wait by the scheduler's ages
   logic [1:0] age[3];
 
   assign age[0] = u_dut.age_q[0];
@@ -586,7 +586,7 @@ module tx_sched_formal
     end
   end
 
-  // Session waits against the class waits and the round-robin pointers. A session that won the
+  // Bound each session wait by its class wait and the round-robin order. A session that won the
   // class during a wait comes after the waiting session in the order that starts at the pointer.
   function automatic session_t rr_rank(session_t session, session_t ptr);
     session_t start;
@@ -632,7 +632,7 @@ module tx_sched_formal
     end
   end
 
-  // A ready class is seen by the decision
+  // Check that a ready class has a pick at the decision
   always_comb begin
     if (rst_ni && decide && !kill.valid) begin
       assert ((class_ready & ~class_has) == '0);
