@@ -381,7 +381,7 @@ timer restarts, which an ACK can cause in every cycle, and a cycle per session
 to drain a slot that many deadlines share. The countdowns give every expiry on
 its own tick, whatever the other sessions do, and no logic walks a list.
 
-The countdowns cost 24,668 of the 41,972 cells of ``yl_rtx_timers``, 1,536 of
+The countdowns cost 24,647 of the 41,918 cells of ``yl_rtx_timers``, 1,536 of
 them flip-flops. The figure counts the counters together with the timeout
 registers that reload them (the current RTO and the probe timeout of every
 session). It comes from a generic Yosys synthesis of the unit alone
