@@ -245,12 +245,15 @@ package yl_pkg;
     logic [15:0] remote_port;
   } tuple_cfg_t;
 
-  // Receive window shift of a session, its own when enabled, at most MAX_WSCALE
-  function automatic logic [3:0] session_wscale(logic wscale_en, logic [3:0] own,
-                                                 logic [3:0] global_shift);
-    logic [3:0] shift;
-    shift = wscale_en ? own : global_shift;
+  // Limit a window scale shift to MAX_WSCALE
+  function automatic logic [3:0] wscale_cap(logic [3:0] shift);
     return (shift > MAX_WSCALE) ? MAX_WSCALE : shift;
+  endfunction
+
+  // Receive window shift of a session, its own when enabled
+  function automatic logic [3:0] session_wscale(logic wscale_en, logic [3:0] own,
+                                                logic [3:0] global_shift);
+    return wscale_cap(wscale_en ? own : global_shift);
   endfunction
 
   // Per-session state published by yl_tcp_state
@@ -595,6 +598,12 @@ package yl_pkg;
     logic     valid;
     session_t session;
   } kill_t;
+
+  // Session whose ARM was refused because the peer window could not take the template
+  typedef struct packed {
+    logic     valid;
+    session_t session;
+  } refusal_t;
 
   // Template register write, byte address inside the template space
   typedef struct packed {

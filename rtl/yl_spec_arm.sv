@@ -57,7 +57,7 @@ module yl_spec_arm
     output logic        [NumSessions-1:0] spec_busy_o,
     output spec_sched_t                   spec_sched_o,
     output commit_t                       spec_commit_o,
-    output kill_t                         wnd_refusal_o
+    output refusal_t                      wnd_refusal_o
 );
 
   localparam int unsigned AgeW = 2;
@@ -517,7 +517,7 @@ module yl_spec_arm
   end
 
   // Report a window refusal to the probe timer owner
-  kill_t wnd_refusal_q;
+  refusal_t wnd_refusal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -54,7 +54,7 @@ module yl_spec_tx
     input  logic        [LINE_DATA_W-1:0] bank_rd_data_i,
     output cap_wr_t                       cap_wr_o,
     output commit_t                       spec_commit_o,
-    output kill_t                         wnd_refusal_o,
+    output refusal_t                      wnd_refusal_o,
     output evt_t                          evt_o
 );
 

@@ -94,8 +94,7 @@ module yl_tcp_event
           res.fields.rcv_nxt = check_i.rcv_syn;
           res.fields.peer_mss = check_i.mss_valid ? check_i.mss : DEFAULT_PEER_MSS;
           res.fields.wscale_ok = check_i.wscale_valid;
-          res.fields.peer_wscale = !check_i.wscale_valid ? 4'd0 :
-              (check_i.wscale > MAX_WSCALE ? MAX_WSCALE : check_i.wscale);
+          res.fields.peer_wscale = check_i.wscale_valid ? wscale_cap(check_i.wscale) : 4'd0;
           res.fields.rst_answer = 1'b0;
           res.lower.rst = cur.rst_answer;
           state_out = TCP_ESTABLISHED;

@@ -36,7 +36,7 @@ module yl_tcp_state
     input  len_t                           unsent_len_i  [NumSessions],
     input  logic         [NumSessions-1:0] spec_busy_i,
     input  logic         [NumSessions-1:0] ing_open_i,
-    input  kill_t                          wnd_refusal_i,
+    input  refusal_t                       wnd_refusal_i,
     output sess_status_t                   status_o      [NumSessions],
     output logic         [NumSessions-1:0] data_req_o,
     output logic         [NumSessions-1:0] ctl_req_o,

@@ -132,7 +132,7 @@ module yl_toe
   seq_t         rst_seq        [NumSessions];
   ack_note_t    ack_note;
   kill_t        kill;
-  kill_t        wnd_refusal;
+  refusal_t     wnd_refusal;
   logic [NumSessions-1:0] wnd_refused;
   evt_t         tcp_evt;
 

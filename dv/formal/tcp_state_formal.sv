@@ -24,7 +24,7 @@ module tcp_state_formal
     input len_t                     unsent_len_1_i,
     input logic        [       1:0] spec_busy_i,
     input logic        [       1:0] ing_open_i,
-    input kill_t                    wnd_refusal_i
+    input refusal_t                 wnd_refusal_i
 );
 
   localparam int unsigned NumSessions = 2;

@@ -24,7 +24,7 @@ interface tcp_state_if;
   len_t                  unsent_len   [NS];
   logic         [NS-1:0] spec_busy;
   logic         [NS-1:0] ing_open;
-  kill_t                 wnd_refusal;
+  refusal_t              wnd_refusal;
   sess_status_t          status       [NS];
   logic         [NS-1:0] data_req;
   logic         [NS-1:0] ctl_req;
@@ -56,7 +56,7 @@ module tb_tcp_state;
     commit_t   spec_commit;
     tx_note_t  note;
     tmr_evt_t  tmr;
-    kill_t     refusal;
+    refusal_t  refusal;
   } cycle_in_t;
 
   // Expected output with the last cycle it may appear in
