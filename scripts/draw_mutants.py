@@ -38,6 +38,16 @@ UNITS = {
     "yl_host_ingress": "unit/host",
     "yl_host_egress": "unit/host",
     "yl_host_events": "unit/host",
+    "yl_fifo": "unit/host",
+    "yl_ram_sp": "unit/rtx",
+    "yl_ram_1r1w": "unit/rtx",
+    "yl_crc32_pkg": "unit/mac",
+    "yl_rst_sync": "top",
+    "yl_rtx_writer": "unit/rtx",
+    "yl_tcp_check": "unit/tcp_state",
+    "yl_tcp_pkg": "unit/tcp_state",
+    "yl_spec_pkg": "unit/spec",
+    "yl_toe": "top",
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -68,8 +78,26 @@ def candidate_lines():
         if path.stem not in UNITS:
             continue
         in_assert = False
+        skipped = []
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             stripped = text.strip()
+
+            # Leave out the ASAP7 macro hookup, which no test compiles, and simulation-only code
+            if stripped.startswith(("`ifdef", "`ifndef")):
+                words = stripped.split()
+                name = words[1] if len(words) > 1 else ""
+                branches = {("`ifdef", "YL_ASAP7"): (True, False),
+                            ("`ifndef", "SYNTHESIS"): (True, True)}
+                skipped.append(list(branches.get((words[0], name), (False, False))))
+                continue
+            if stripped.startswith("`else") and skipped:
+                skipped[-1][0] = skipped[-1][1]
+                continue
+            if stripped.startswith("`endif") and skipped:
+                skipped.pop()
+                continue
+            if any(branch[0] for branch in skipped):
+                continue
             if not stripped or stripped.startswith("//") or "`YL_" in stripped:
                 continue
             if stripped.startswith(("input", "output", "logic", "localparam", "parameter",
@@ -103,6 +131,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", nargs="*", help="draw only from these units")
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw every line from one kind, for a unit that lacks the other")
     options = parser.parse_args()
 
     rows = []
@@ -117,11 +147,13 @@ def main():
     control = [entry for entry in lines if entry[3] == "control"]
     data = [entry for entry in lines if entry[3] == "data"]
     half = options.count // 2
+    if options.kind:
+        half = options.count if options.kind == "control" else 0
     if len(control) < half or len(data) < options.count - half:
         print(f"not enough candidate lines: {len(control)} control, {len(data)} data")
         return 1
 
-    # Draw half the lines from control logic and half from the datapath
+    # Draw half the lines from control logic and half from the datapath, or all from one kind
     drawn = shuf(control, half) + shuf(data, options.count - half)
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     for path, number, text, kind in drawn:
