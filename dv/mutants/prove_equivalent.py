@@ -18,7 +18,7 @@ sys.path.insert(0, str(ROOT / "scripts"))
 from run_mutants import apply, read_list  # noqa: E402
 
 
-def prove(row, build, timeout):
+def prove(row, build, timeout, jobs=2):
     config = CONFIGS / f"m{int(row['id']):02d}.eqy"
     if not config.exists():
         return "no proof script"
@@ -41,7 +41,7 @@ def prove(row, build, timeout):
     shutil.copy(config, folder / "proof.eqy")
 
     try:
-        result = subprocess.run(["eqy", "-f", "proof.eqy", "-d", "work", "-j", "2"], cwd=folder,
+        result = subprocess.run(["eqy", "-f", "proof.eqy", "-d", "work", "-j", str(jobs)], cwd=folder,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                 timeout=timeout, errors="replace")
     except FileNotFoundError:
@@ -59,6 +59,7 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant rows, default every row in equivalent.txt")
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "eqy"))
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--jobs", type=int, default=2)
     options = parser.parse_args()
 
     with open(TABLE, newline="") as handle:
@@ -74,7 +75,7 @@ def main():
             continue
         row = rows[key]
         print(f"mutant {key} {row['file']}:{row['line']}: proving", flush=True)
-        outcome = prove(row, build, options.timeout)
+        outcome = prove(row, build, options.timeout, options.jobs)
         print(f"mutant {key} {row['file']}:{row['line']}: {outcome}", flush=True)
         if outcome == "equivalent":
             passed += 1
