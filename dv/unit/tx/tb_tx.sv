@@ -208,6 +208,11 @@ module tb_tx;
         tc.p_commit = 200;
         tc.wrap     = 1;
       end
+      "open_late": begin
+        tc.sessions  = 4;
+        tc.frames    = 150;
+        tc.open_late = 1;
+      end
       "reset": begin
         tc.sessions  = 8;
         tc.frames    = 600;

@@ -101,6 +101,7 @@ package tb_tx_pkg;
     bit    csum_zero = 0;
     bit    reset_mid = 0;
     bit    wrap = 0;
+    bit    open_late = 0;
     int    max_cycles = 400000;
   endclass
 
@@ -148,6 +149,7 @@ package tb_tx_pkg;
     // Commands
     cmd_t            cmd_next;
     int              open_queue       [          $];
+    bit              opened           [         NS];
 
     // Fairness
     int              class_run        [NUM_CLASSES];
@@ -223,6 +225,7 @@ package tb_tx_pkg;
     endfunction
 
     function void reset_model();
+      foreach (opened[s]) opened[s] = 0;
       rtxq.delete();
       popped.delete();
       expq.delete();
@@ -386,6 +389,7 @@ package tb_tx_pkg;
         int s = open_queue.pop_front();
         vif.sess_cfg[s] = sm[s].cfg;
         cmd_next = '{valid: 1'b1, op: CMD_OPEN, session: session_t'(s)};
+        opened[s] = 1;
         sm[s].open = 1;
         sm[s].open_cycle = cycle + 1;
       end
@@ -485,8 +489,10 @@ package tb_tx_pkg;
       if (vif.tx_note.valid) note(vif.tx_note);
     endfunction
 
-    // Template build time from the OPEN pulse
+    // Template build time from the OPEN pulse, and no template for a session not opened since reset
     function void check_templates();
+      for (int s = 0; s < NS; s++)
+        if (vif.hdr_valid[s] && !opened[s]) fail($sformatf("template of session %0d valid without an OPEN", s));
       for (int s = 0; s < tc.sessions; s++) begin
         if (sm[s].open_cycle >= 0 && cycle == sm[s].open_cycle + 1 && vif.hdr_valid[s])
           fail("template still valid after OPEN");
@@ -958,7 +964,18 @@ package tb_tx_pkg;
     endtask
 
     task open_all();
-      for (int s = 0; s < tc.sessions; s++) open_session(s);
+      logic [NS-1:0] others;
+      for (int s = tc.open_late ? 1 : 0; s < tc.sessions; s++) open_session(s);
+
+      // Leave the builder idle for a while before session 0 is opened
+      if (tc.open_late) begin
+        others = sess_mask() & ~NS'(1);
+        do
+          cycle_step();
+        while (open_queue.size() > 0 || (vif.hdr_valid & others) != others);
+        repeat (60) cycle_step();
+        open_session(0);
+      end
       do
         cycle_step();
       while (open_queue.size() > 0 || (vif.hdr_valid & sess_mask()) != sess_mask());
