@@ -1798,6 +1798,14 @@ package tb_rtx_pkg;
       $display("[%0t] TIME_WAIT ended after %0d ticks", $time, at_tick - last_tick);
       model.state[s] = TCP_CLOSED;
 
+      // TIME_WAIT expiry of session 0, the session that an idle ACK note names
+      s = 0;
+      model.state[s] = TCP_TIME_WAIT;
+      last_tick = ticks;
+      wait_tmr(s, TMR_TIME_WAIT, 1000, at_tick);
+      $display("[%0t] TIME_WAIT of session 0 ended after %0d ticks", $time, at_tick - last_tick);
+      model.state[s] = TCP_CLOSED;
+
       // Restart TIME_WAIT on a repeated FIN, mid-way and beside the expiry
       s = 11;
       for (int offset = -1; offset <= 1; offset++) begin
