@@ -37,6 +37,8 @@ of 1 s and a maximum of 60 s (RFC 6298, section 2), a TIME_WAIT of 60 s and a
 reservation limit of one tick. The global values should be changed only while
 every session is CLOSED, because open sessions may have taken copies.
 
+This is release 1.0 of the block, so ``ID`` reads 0x594C0100.
+
 .. list-table::
    :header-rows: 1
 
@@ -48,10 +50,22 @@ every session is CLOSED, because open sessions may have taken copies.
      - Meaning
    * - 0x0000
      - ID
-     - [31:0]
+     - [7:0]
      - RO
-     - 0x594C0100
-     - Block identifier and version
+     - 0
+     - Minor release number
+   * -
+     -
+     - [15:8]
+     - RO
+     - 1
+     - Major release number
+   * -
+     -
+     - [31:16]
+     - RO
+     - 0x594C
+     - Block code, "YL" in ASCII
    * - 0x0004
      - STATUS
      - [0]

@@ -5,7 +5,16 @@ package yl_reg_pkg;
   localparam int unsigned AXIL_ADDR_W = 16;
   localparam int unsigned AXIL_DATA_W = 32;
 
-  localparam logic [31:0] ID_VALUE = 32'h594C_0100;
+  // Identifier, block code "YL" and release 1.0
+  localparam int unsigned ID_MINOR_W   = 8;
+  localparam int unsigned ID_MAJOR_W   = 8;
+  localparam int unsigned ID_BLOCK_W   = 16;
+  localparam int unsigned ID_MAJOR_LSB = 8;
+  localparam int unsigned ID_BLOCK_LSB = 16;
+  localparam logic [ID_BLOCK_W-1:0] ID_BLOCK = 16'h594C;
+  localparam logic [ID_MAJOR_W-1:0] ID_MAJOR = 8'd1;
+  localparam logic [ID_MINOR_W-1:0] ID_MINOR = 8'd0;
+  localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // Global registers
   localparam logic [15:0] REG_ID            = 16'h0000;

@@ -3,7 +3,18 @@
 #ifndef YL_TOE_REGS_H
 #define YL_TOE_REGS_H
 
+/* Identifier, block code "YL" and release 1.0 */
 #define YL_ID_VALUE                0x594C0100u
+#define YL_ID_BLOCK                0x594Cu
+#define YL_ID_MAJOR                1u
+#define YL_ID_MINOR                0u
+#define YL_ID_MAJOR_LSB            8u
+#define YL_ID_BLOCK_LSB            16u
+#define YL_ID_MINOR_W              8u
+#define YL_ID_MAJOR_W              8u
+#define YL_ID_BLOCK_W              16u
+
+/* AXI4-Lite port */
 #define YL_AXIL_ADDR_W             16u
 #define YL_AXIL_DATA_W             32u
 

@@ -1371,6 +1371,11 @@ module tb_host;
     if (bresp != RESP_OKAY || rdata != ID_VALUE) begin
       fail($sformatf("first access after reset: bresp %0d, ID %08h", bresp, rdata));
     end
+
+    // Check the ID against block "YL" release 1.0
+    if (rdata[31:16] != 16'h594C || rdata[15:8] != 8'd1 || rdata[7:0] != 8'd0) begin
+      fail($sformatf("ID %08h is not block 0x594C release 1.0", rdata));
+    end
     regs.global_word[REG_IP_TTL/4] = 32'h33;
     expect_read(REG_IP_TTL, 32'h33, 32'hFFFF_FFFF, "write in the first cycle after reset");
   endtask

@@ -14,6 +14,14 @@ typedef struct {
 
 static const constant_t constants[] = {
     ENTRY(YL_ID_VALUE),
+    ENTRY(YL_ID_BLOCK),
+    ENTRY(YL_ID_MAJOR),
+    ENTRY(YL_ID_MINOR),
+    ENTRY(YL_ID_MAJOR_LSB),
+    ENTRY(YL_ID_BLOCK_LSB),
+    ENTRY(YL_ID_MINOR_W),
+    ENTRY(YL_ID_MAJOR_W),
+    ENTRY(YL_ID_BLOCK_W),
     ENTRY(YL_AXIL_ADDR_W),
     ENTRY(YL_AXIL_DATA_W),
     ENTRY(YL_REG_ID),

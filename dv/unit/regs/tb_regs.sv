@@ -235,6 +235,10 @@ module tb_regs;
 
   task automatic check_layouts();
     field_checker f;
+    f = new(header, "ID");
+    f.add("minor", 0, ID_MINOR_W);
+    f.add("major", ID_MAJOR_LSB, ID_MAJOR_W);
+    f.add("block", ID_BLOCK_LSB, ID_BLOCK_W);
     f = new(header, "RCV_WND");
     f.add("window", 0, RCV_WND_W);
     f.add("scale", RCV_WND_SCALE_LSB, RCV_WND_SCALE_W);
@@ -284,6 +288,31 @@ module tb_regs;
                        REFUSE_BAD_FIELD);
   endtask
 
+  // Compare the header's ID with release 1.0 of block "YL"
+  task automatic check_release();
+    longint unsigned block;
+    longint unsigned major;
+    longint unsigned minor;
+    longint unsigned word;
+    block = header.value["YL_ID_BLOCK"];
+    major = header.value["YL_ID_MAJOR"];
+    minor = header.value["YL_ID_MINOR"];
+    word  = (block << header.value["YL_ID_BLOCK_LSB"]) | (major << header.value["YL_ID_MAJOR_LSB"])
+        | minor;
+    header.compared += 3;
+    if (block != 64'h594C) begin
+      header.error($sformatf("YL_ID_BLOCK is 0x%0h, expected 0x594C", block));
+    end
+    if (major != 1 || minor != 0) begin
+      header.error($sformatf("the header gives release %0d.%0d, expected 1.0", major, minor));
+    end
+    if (word != header.value["YL_ID_VALUE"]) begin
+      header.error($sformatf("YL_ID_VALUE is 0x%0h, its fields give 0x%0h",
+                             header.value["YL_ID_VALUE"], word));
+    end
+    $display("regs: ID 0x%08h, block 0x%04h, release %0d.%0d", word, block, major, minor);
+  endtask
+
   initial begin
     header = new();
     repeat (2) @(posedge clk);
@@ -292,6 +321,14 @@ module tb_regs;
 
     $display("regs: global registers");
     header.check("YL_ID_VALUE", ID_VALUE);
+    header.check("YL_ID_BLOCK", ID_BLOCK);
+    header.check("YL_ID_MAJOR", ID_MAJOR);
+    header.check("YL_ID_MINOR", ID_MINOR);
+    header.check("YL_ID_MAJOR_LSB", ID_MAJOR_LSB);
+    header.check("YL_ID_BLOCK_LSB", ID_BLOCK_LSB);
+    header.check("YL_ID_MINOR_W", ID_MINOR_W);
+    header.check("YL_ID_MAJOR_W", ID_MAJOR_W);
+    header.check("YL_ID_BLOCK_W", ID_BLOCK_W);
     header.check("YL_AXIL_ADDR_W", AXIL_ADDR_W);
     header.check("YL_AXIL_DATA_W", AXIL_DATA_W);
     header.check("YL_REG_ID", REG_ID);
@@ -438,6 +475,9 @@ module tb_regs;
     header.check("YL_RESET_SESS_MSS", RESET_SESS_MSS);
     header.check("YL_RESP_OKAY", RESP_OKAY);
     header.check("YL_RESP_SLVERR", RESP_SLVERR);
+
+    $display("regs: release");
+    check_release();
 
     header.check_coverage();
     header.check_package();
