@@ -6,7 +6,7 @@ TOP := yl_toe
 FILELIST := rtl/yl_toe.f
 BUILD := build
 
-.PHONY: all lint test elab coverage formal mutants mutant-proofs model synth pnr gate clean unit_place
+.PHONY: all lint test elab coverage formal mutants mutant-proofs model synth pnr gate clean unit_place FORCE
 
 all: lint elab test
 
@@ -15,40 +15,53 @@ lint:
 	verilator --lint-only -Wall -Irtl rtl/lint.vlt -f $(FILELIST) --top-module $(TOP)
 	slang -Irtl -f $(FILELIST) --top $(TOP) -Werror=default
 
-# Run every unit and top-level test on fixed seeds
+# Run every unit and top-level test on fixed seeds, built with coverage for make coverage
 test:
-	python3 dv/run_tests.py --jobs $(NPROC)
+	python3 dv/run_tests.py --coverage --jobs $(NPROC) --build-dir $(BUILD)/sim
 
 # Read the whole design in Yosys and check the netlist structure
 elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
-# Run every test with line, branch and user coverage, then check the figures
-coverage:
-	status=0; \
-	python3 dv/run_tests.py --coverage --jobs $(NPROC) --build-dir $(BUILD)/coverage || status=1; \
-	python3 scripts/coverage_report.py $(BUILD)/coverage || status=1; \
-	exit $$status
+# Merge the coverage data of make test and check the figures
+coverage: test
+	python3 scripts/coverage_report.py $(BUILD)/sim
 
-# Run every proof under dv/formal
+# Run every proof under dv/formal, as many at once as there are cores
+PROOFS := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
+
 formal:
 	mkdir -p $(BUILD)/formal
-	@failed=0; for proof in dv/formal/*.sby; do \
-	  name=$$(basename $$proof .sby); \
-	  log=$(BUILD)/formal/$$name.log; \
-	  start=$$(date +%s); \
-	  echo "formal $$name"; \
-	  if TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$name $$proof > $$log 2>&1; then \
-	    grep -h "summary: \|DONE" $$log | sed 's/^SBY *[0-9:]* *\[[^]]*\] */  /'; \
-	    echo "formal $$name: passed in $$(( $$(date +%s) - start )) s"; \
+	rm -f $(BUILD)/formal/*.result
+	-@$(MAKE) --no-print-directory -k -j $(NPROC) $(PROOFS:%=$(BUILD)/formal/%.result)
+	@passed=0; failed=0; for name in $(PROOFS); do \
+	  if grep -qx passed $(BUILD)/formal/$$name.result 2>/dev/null; then \
+	    passed=$$((passed + 1)); \
 	  else \
-	    tail -n 20 $$log; \
-	    echo "formal $$name: FAILED after $$(( $$(date +%s) - start )) s"; \
+	    echo "formal $$name: FAILED"; \
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	test $$failed -eq 0
+	echo "formal: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0 -a $$passed -gt 0
+
+# Run one proof and print its log's summary in one piece
+$(BUILD)/formal/%.result: dv/formal/%.sby FORCE
+	@log=$(BUILD)/formal/$*.log; \
+	start=$$(date +%s); \
+	if TMPDIR=/tmp sby -f -d $(BUILD)/formal/$* $< > $$log 2>&1; then \
+	  result=passed; \
+	  report=$$(grep -h "summary: \|DONE" $$log | sed 's/^SBY *[0-9:]* *\[[^]]*\] */  /'); \
+	else \
+	  result=FAILED; \
+	  report=$$(tail -n 20 $$log); \
+	fi; \
+	printf 'formal %s\n%s\nformal %s: %s in %d s\n' $* "$$report" $* $$result \
+	  $$(( $$(date +%s) - start )); \
+	echo $$result > $@
+
+FORCE:
 
 # Run the Murphi models
 model:
@@ -64,9 +77,9 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-# Apply the mutant table to copies of the design
+# Apply the mutant table to copies of the design, as many at once as there are cores
 mutants:
-	python3 scripts/run_mutants.py
+	python3 scripts/run_mutants.py --jobs $(NPROC)
 
 # Prove the listed surviving mutants equivalent with eqy
 mutant-proofs:

@@ -68,9 +68,9 @@ Running the tests
 
 Every testbench is a folder under ``dv`` with a ``files.f``, a ``top`` file
 naming its top module and a ``tests.list`` with one test a line. ``make test``
-builds each of them and runs every row of every ``tests.list`` on its fixed
-seed, and ``make coverage`` runs the same rows again with coverage (see `Code
-coverage`_). Tests that are known to fail are listed in
+builds each of them with coverage and runs every row of every ``tests.list``
+on its fixed seed, and ``make coverage`` reads the coverage data of those runs
+(see `Code coverage`_). Tests that are known to fail are listed in
 ``dv/known_failures.txt``, and the README gives the results.
 
 .. list-table::
@@ -1029,10 +1029,11 @@ bits without overlapping.
 Code coverage
 -------------
 
-You measure code coverage with ``make coverage``. It builds every testbench
-again with ``--coverage-line --coverage-user``, runs every test of every
-``tests.list`` on its fixed seed in ``build/coverage``, and then runs
-``scripts/coverage_report.py``. The script merges the data file of each test
+You measure code coverage with ``make coverage``. ``make test`` builds every
+testbench with ``--coverage-line --coverage-user``, so each test leaves its
+data file in ``build/sim``, and ``make coverage`` runs ``make test`` first
+(once per ``make`` command) and then ``scripts/coverage_report.py``. The
+script merges the data file of each test
 with ``verilator_coverage``, keeps the points in ``rtl/``, prints a line and
 branch figure per RTL file and in total, and checks the cover points of the
 test plan.
@@ -1071,7 +1072,7 @@ stale.
    :header-rows: 1
    :widths: 35 65
 
-   * - Output in ``build/coverage``
+   * - Output in ``build/sim``
      - Contents
    * - ``merged.dat``
      - all tests merged by ``verilator_coverage --write``
@@ -1081,8 +1082,8 @@ stale.
      - sources annotated by ``verilator_coverage --annotate-points``
 
 You can report on some testbenches alone, for example after
-``python3 dv/run_tests.py unit/mac --coverage --build-dir build/coverage``,
-with ``python3 scripts/coverage_report.py build/coverage unit/mac``. The
+``python3 dv/run_tests.py unit/mac --coverage``, with
+``python3 scripts/coverage_report.py build/sim unit/mac``. The
 cover points are then missed, because only the top-level tests print them.
 
 Exclusions

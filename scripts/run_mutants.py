@@ -58,19 +58,23 @@ def run(row, timeout):
     problem = apply(row, copy)
     if problem:
         return row, problem, ""
+    # Stop at the first failing test, which kills the mutant, and share compiled objects
+    env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")))
     try:
         result = subprocess.run(
-            [sys.executable, "dv/run_tests.py", row["test"], "--jobs", "2"],
+            [sys.executable, "dv/run_tests.py", row["test"], "--jobs", "2", "--stop-on-failure"],
             cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-            timeout=timeout, errors="replace")
+            timeout=timeout, errors="replace", env=env)
     except subprocess.TimeoutExpired:
         return row, "wall-clock time-out (not a kill)", ""
     output = result.stdout
     (copy / "mutant.log").write_text(output)
     if any(line.startswith("build ") and ": FAILED" in line for line in output.splitlines()):
         return row, "does not build", output
-    if result.returncode != 0:
+    if result.returncode == 1:
         return row, "killed", output
+    if result.returncode != 0:
+        return row, "tests did not finish (not a kill)", output
     return row, "survived", output
 
 
@@ -84,8 +88,10 @@ def prove(row, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="run only these rows")
     parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="mutants run at once, each on two test jobs")
     parser.add_argument("--timeout", type=int, default=900)
     options = parser.parse_args()
 
@@ -101,13 +107,19 @@ def main():
     if len(waivers) > 2:
         print("more than two waived mutants")
         return 1
-    selected = [row for row in rows if options.all or row["unit"] in enabled]
+    selected = [row for row in rows if (options.all or row["unit"] in enabled)
+                and (not options.ids or row["id"] in options.ids)]
     print(f"mutants: {len(selected)} of {len(rows)} rows selected", flush=True)
+
+    # Start the rows expected to survive first, since they run every test of their bench
+    selected.sort(key=lambda row: row["id"] not in proofs and row["id"] not in waivers)
 
     killed = survived = other = 0
     failures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for row, outcome, _ in pool.map(lambda r: run(r, options.timeout), selected):
+        futures = [pool.submit(run, row, options.timeout) for row in selected]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, _ = future.result()
             label = f"mutant {row['id']} {row['file']}:{row['line']} {row['operator']}"
             if outcome == "killed":
                 killed += 1
