@@ -19,11 +19,11 @@ module yl_host_ingress
     input  session_t        s_order_tdest_i,
 
     // Session state
-    input sess_status_t                   status_i   [NumSessions],
-    input logic         [NumSessions-1:0] spec_busy_i,
-    input logic         [     FREE_W-1:0] bank_free_i[NumSessions],
-    input logic         [     RECORD_W:0] rec_free_i [NumSessions],
-    input kill_t                          kill_i,
+    input ing_status_t                   status_i   [NumSessions],
+    input logic        [NumSessions-1:0] spec_busy_i,
+    input logic        [     FREE_W-1:0] bank_free_i[NumSessions],
+    input logic        [     RECORD_W:0] rec_free_i [NumSessions],
+    input kill_t                         kill_i,
 
     // Bank writes and commits
     output logic    [NumSessions-1:0] ing_open_o,
@@ -542,7 +542,7 @@ module yl_host_ingress
           session: k2_q.session,
           seq: k2_q.seq,
           len: k2_q.len,
-          sum: csum_add(acc_q[31:16], acc_q[15:0])
+          sum: csum_fold(acc_q)
       };
       finish_q.valid <= finish;
       finish_q.session <= k2_q.session;
