@@ -83,7 +83,8 @@ def prove(row, timeout):
         [sys.executable, "dv/mutants/prove_equivalent.py", row["id"], "--build-dir",
          str(WORK / "eqy"), "--timeout", str(timeout)],
         cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace")
-    return result.returncode == 0
+    lines = [line for line in result.stdout.splitlines() if line.strip()]
+    return result.returncode == 0, lines[-1] if lines else f"exit {result.returncode}"
 
 
 def main():
@@ -121,9 +122,12 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             row, outcome, _ = future.result()
             label = f"mutant {row['id']} {row['file']}:{row['line']} {row['operator']}"
+            proof = None
+            if outcome == "survived" and row["id"] in proofs:
+                proof = prove(row, options.timeout)
             if outcome == "killed":
                 killed += 1
-            elif outcome == "survived" and row["id"] in proofs and prove(row, options.timeout):
+            elif proof and proof[0]:
                 other += 1
                 outcome = "survived, proved equivalent by eqy"
             elif outcome == "survived" and row["id"] in waivers:
@@ -132,6 +136,8 @@ def main():
             elif outcome == "survived":
                 survived += 1
                 failures.append(label)
+                if proof:
+                    outcome = f"survived, not proved equivalent ({proof[1]})"
             else:
                 other += 1
                 failures.append(f"{label}: {outcome}")
