@@ -38,6 +38,7 @@ export MACRO_PLACE_HALO = 2 2
 
 # Floorplan
 # A unit whose pins outnumber its cells gets a die sized for its perimeter.
+# yl_rtx_timers keeps the 40 % die, which has room for its pins one track apart.
 export PLACE_DENSITY = 0.60
 ifeq ($(UNIT),yl_rx_parse)
 export DIE_AREA = 0 0 120 120
@@ -49,6 +50,9 @@ export CORE_AREA = 4 4 146 146
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(UNIT),yl_tcp_state)
 export CORE_UTILIZATION = 10
+else ifeq ($(UNIT),yl_rtx_timers)
+export CORE_UTILIZATION = 40
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else
 export CORE_UTILIZATION = 40
 endif
