@@ -6,7 +6,8 @@ scripts and Yosys, and the netlist is timed with OpenSTA at the slow (WC) and
 fast (BC) corners. The RAM wrappers instantiate the platform macros by shape
 when ``YL_ASAP7`` is defined, so the netlist contains its memory macros in
 place. The full design is too large to lay out on one machine, so the layout
-is run unit by unit, with one config and one SDC for every unit.
+is run unit by unit, with one config and one SDC for every unit, and on the
+whole top with fewer sessions.
 
 You need Yosys with ``read_slang``, OpenSTA, OpenROAD, Icarus Verilog and the
 OpenROAD flow scripts, with ``FLOW_HOME`` pointing to their ``flow`` folder.
@@ -22,9 +23,13 @@ None of these targets runs in CI.
    * - ``make pnr``
      - takes each unit of ``PNR_UNITS`` through the stock flow to detailed
        route and extraction, checks the routed figures, then runs ``make gate``
+   * - ``make pnr_top``
+     - takes the whole top with ``TOP_SESSIONS`` sessions (2 by default)
+       through the same flow and checks
    * - ``make gate``
-     - simulates the routed ``yl_mac_tx`` and the synthesized top in Icarus
-       from an unknown state
+     - simulates the routed ``yl_mac_tx``, the synthesized top and the reduced
+       top from an unknown state in Icarus, and runs one session through the
+       reduced top
    * - ``make unit_place UNIT=<unit>``
      - places one unit and reports its setup timing after global placement
 
@@ -108,11 +113,19 @@ picoseconds.
    * - clock ``clk_i``
      - 2353 ps (425 MHz)
      - 390.625 MHz line rate with margin
+   * - virtual clock ``clk_io``
+     - 2353 ps, source latency 150 ps (``clk_insertion``)
+     - the clock of the flops beside the block, which hang on the same
+       balanced tree and see its insertion delay
+   * - ideal latency of ``clk_i``
+     - 150 ps until the clock tree is built
+     - cancels the latency of ``clk_io`` before clock tree synthesis.
+       Afterwards ``clk_i`` is propagated and the built tree counts instead
    * - input delay, every port except ``clk_i``
-     - max 470.6 ps, min 0
+     - max 470.6 ps, min 0, from ``clk_io``
      - the logic beside the block on the die keeps 20 % of the cycle
    * - output delay, every output
-     - max 470.6 ps, min 0
+     - max 470.6 ps, min 0, to ``clk_io``
      - as for the inputs
    * - false path from ``rst_ni``
      -
@@ -123,11 +136,21 @@ There is no other exception. Note that the strategy inputs (commit, bind,
 cancel) drive logic in their arrival cycle, so the input budget is part of the
 timing of those paths.
 
+A minimum delay of zero from ``clk_io`` means a neighbour flop clocked 150 ps
+after the clock source, not at the ideal edge. Before the virtual clock was
+added, the minimum delays were taken from the ideal edge while the flops of a
+unit saw its built tree, so every input-to-flop path had to make up the whole
+insertion delay in hold buffers (see `Layout results`_). The 150 ps is one
+value for both corners. The measured tree of ``yl_spec_late`` is longer than
+that at WC and a little shorter at BC, and the consequence is given with its
+layout results.
+
 ``syn/unit/unit.sdc`` applies the same file to a unit's own ports. The one
 difference is the reset. A unit's ``rst_ni`` is driven by the synchronizer at
 the top and is released on a clock edge, so the false path is dropped and
 ``rst_ni`` gets the same minimum and maximum input delay as any other input.
-Recovery and removal of the unit's flops are then checked.
+Recovery and removal of the unit's flops are then checked. The reduced top of
+``make pnr_top`` uses ``syn/constraint.sdc`` itself.
 
 Synthesis results
 -----------------
@@ -211,16 +234,24 @@ The unit config reads the whole file list, and the front end elaborates only
 the unit below its top. The floorplan is sized for 40 % utilization. A unit
 whose pins outnumber its cells (``yl_rx_parse``, ``yl_tcp_state``,
 ``yl_tx_sched``) gets a die sized for its perimeter instead.
-``UNIT=yl_toe`` builds the top with ``NumSessions`` set to ``TOP_SESSIONS``
-(2 by default) and keeps the reset false path of the top.
+``make pnr_top`` takes the whole ``yl_toe`` through the same flow and the
+same checks with ``syn/top/config.mk``, which sets ``NumSessions`` to
+``TOP_SESSIONS`` (2 by default) and uses ``syn/constraint.sdc``. It runs in
+``PNR_TOP_WORK/yl_toe_s<TOP_SESSIONS>`` (``/tmp/yl_pnr_top`` by default) on
+``PNR_CORES`` cores. Every figure of the reduced top in this guide names its
+session count. Only the per-session tables and banks shrink with the session
+count. The templates, the receive FIFO, the MACs and the frame builder keep
+their full size, so the reduced top at 2 sessions is still 162,347 cells after
+synthesis.
 
 Layout results
 --------------
 
 The figures below are from ``scripts/pnr_units.py`` (the command that
-``make pnr`` runs), started once per unit on the committed RTL with three
-cores on a shared machine. Slack is given as worst / total negative, in
-picoseconds, after OpenRCX extraction.
+``make pnr`` runs), started once per unit with three cores on a shared
+machine. They were measured on older RTL, with the minimum port delays taken
+from the ideal clock edge, and have not been run again with ``clk_io``. Slack
+is given as worst / total negative, in picoseconds, after OpenRCX extraction.
 
 .. list-table::
    :header-rows: 1
@@ -257,43 +288,102 @@ Both units pass. Most of the run time is detailed routing, which needed five
 passes for ``yl_mac_tx`` and four for ``yl_mac_rx``, and ran slower while the
 machine was loaded.
 
-``yl_spec_late`` (19,798 cells after synthesis, 2,191 flops) does not pass.
-The flow stops at clock tree synthesis. With the ideal clock after placement
-its hold slack is +9.7 ps (WC) and +2.3 ps (BC). Once the clock tree is built,
-2,136 endpoints fail hold by up to 217.3 ps, and the repair stops at the
-flow's buffer limit after 4,259 hold buffers with 128.2 ps still missing. The
-failing paths start at the unit's inputs, mostly the wide read data of the
-header and template memories. The minimum input delay of 0 is taken from the
-ideal clock edge at the port, while the unit's flops see the delay of a clock
-tree for 2,191 sinks, so each of these paths needs that delay in buffers.
+``yl_spec_late`` (19,938 cells after synthesis, 2,191 flops) was run again
+with the virtual clock ``clk_io`` (``scripts/pnr_units.py --cores 3
+yl_spec_late`` on commit ead7298, whose ``yl_spec_late`` RTL is unchanged in
+64e0580). Clock tree synthesis built a
+tree of 145 buffers with four buffers from root to every sink. Before the hold
+repair 915 endpoints failed hold by up to 77.2 ps, among them the removal of
+the output flops from ``rst_ni`` and the wide memory read data into
+``row_high_q`` and ``ring_q``. The repair met all of them with 584 hold
+buffers (+0.025 ps left), and setup kept +181.3 ps. In the earlier run, with
+the minimum delays taken from the ideal edge, 2,136 endpoints failed by up to
+217.3 ps and the repair stopped 128.2 ps short after 4,259 buffers. Detailed
+route was still in progress when this guide was written (5,833 violations
+after its first pass), so the routed figures of ``yl_spec_late`` are not
+given.
 
-``yl_tx_sched`` (12,299 cells after synthesis, 680 flops) stopped at pin
-placement on its first run, because its 8,739 pins did not fit the die of a
-40 % floorplan. It now gets a 150 µm die with its pins one track apart, on
-which pin placement finds 12,380 slots, but it has not been routed.
-``yl_host_events`` (33,578 cells after synthesis, 3,838 flops) passed clock
-tree synthesis, where 3,927 endpoints failed hold by up to 296.9 ps and the
-repair met them with 1,353 hold buffers (+0.5 ps left), and it was stopped
-before routing.
-
-The full design (447,465 cells) and the reduced top (``UNIT=yl_toe``) have
-not been laid out. ``yl_rx_parse``, ``yl_tcp_state``, ``yl_rtx``,
-``yl_spec_tx`` as a whole and the units of ``yl_host`` other than
-``yl_host_events`` have not been run through ``make pnr``.
-
-Gate-level simulation
----------------------
-
-``make gate`` runs ``scripts/gate_check.py`` twice in Icarus, with the
-platform's ``*RVT*`` cell models and ``empty.v``, and with simple models of
-the memory macros in ``syn/gate/fakeram_models.v``. Each testbench clocks the
-netlist for two cycles with ``rst_ni`` high, so every flop and output starts
-unknown, then holds ``rst_ni`` low and releases it.
+The insertion delay of that tree, timed after clock tree synthesis with wires
+estimated from the placement (``report_clock_latency``), is:
 
 .. list-table::
    :header-rows: 1
 
-   * - Netlist
+   * - Corner
+     - Insertion delay, rising edge
+     - Difference to ``clk_insertion`` (150 ps)
+   * - WC
+     - 189.9 ps to 229.1 ps
+     - 40 ps to 79 ps longer
+   * - BC
+     - 120.3 ps to 149.5 ps
+     - up to 30 ps shorter
+
+At WC the flops of the unit are clocked later than the neighbour flops that
+the SDC assumes, so a path from an input to a flop must add the difference in
+delay to meet hold, which is what the 584 hold buffers do. Outputs gain the
+same amount of hold margin. At BC the order is reversed but smaller: an input
+path gets up to 30 ps of credit, and an output path needs up to 30 ps more
+delay. One latency value cannot match both corners, because the tree is
+about 1.5 times slower at WC. ``syn/unit/route_report.tcl`` prints the
+latency of the routed tree at both corners with each run.
+
+No other unit was routed at 32 sessions in this round. The units below about
+60,000 cells that are not routed, with their placed figure where one exists
+(see `Unit placement`_):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Furthest step reached
+   * - ``yl_tx_sched``
+     - 14,519
+     - global placement, WC setup +249.2 ps. An earlier run stopped at pin
+       placement on a 40 % die, which led to its 150 µm die
+   * - ``yl_rx_parse``
+     - 24,532
+     - global placement, WC setup +261.4 ps
+   * - ``yl_host_events``
+     - 33,578 (older RTL)
+     - clock tree synthesis in an earlier run, where 3,927 endpoints failed
+       hold by up to 296.9 ps with the minimum delays from the ideal edge and
+       the repair met them with 1,353 hold buffers (+0.5 ps left). Not placed
+       with the present SDC
+   * - ``yl_rtx_timers``
+     - 36,036
+     - pin placement (see `Unit placement`_)
+   * - ``yl_spec_late``
+     - 19,938
+     - detailed route, not finished (above)
+
+Reduced top
+~~~~~~~~~~~
+
+``make pnr_top`` has not reached a routed top. One run of the reduced top at
+2 sessions on commit ead7298, with four cores, synthesized it to 162,347 cells
+(30,170 µm², of which 8,811 µm² sequential) in 16 minutes at a peak of 2.6 GB.
+The floorplan held 171,561 standard cells and 8 macros on a 277 µm die. The
+run ended on a termination signal 26 minutes into macro placement. About
+60,000 cells take 18 GB to route on ASAP7, so the reduced top at 2 sessions is
+well past what routes in the 24 GB of the machine used, and a lower session
+count does not shrink the templates, the receive FIFO or the frame builder.
+
+Gate-level simulation
+---------------------
+
+``make gate`` runs ``scripts/gate_check.py`` four times. The netlists run in
+Icarus with the platform's ``*RVT*`` cell models and ``empty.v``, and with
+simple models of the memory macros in ``syn/gate/fakeram_models.v``. Each
+testbench clocks the design for two or three cycles with ``rst_ni`` high, so
+every flop and output starts unknown, then holds ``rst_ni`` low and releases
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
      - Testbench
      - Checks
    * - routed ``yl_mac_tx`` (``6_final.v`` from ``make pnr``)
@@ -307,27 +397,166 @@ unknown, then holds ``rst_ni`` low and releases it.
      - every ready, valid and response output of every port and the transmit
        lane known in every cycle after reset, the ID register read, and two
        writes of ``LOCAL_MAC_LO`` read back with an OKAY response
+   * - RTL with ``NumSessions`` = ``TOP_SESSIONS``, in Verilator with
+       assertions on
+     - ``syn/gate/tb_session.v``
+     - one session end to end, as below
+   * - reduced top, ``6_final.v`` of ``make pnr_top`` when it exists, else
+       its ``1_2_yosys.v``
+     - ``syn/gate/tb_session.v``
+     - the same session
 
-Both checks passed in one run of ``make gate``. In the two cycles before
-reset nearly every output of both netlists was unknown. The routed ``yl_mac_tx`` sent
-all eight frames correctly in 320 cycles. The top netlist of ``make synth``,
-with 447,465 cells, compiled and ran its 49 cycles in about four minutes, and
-its ``ID`` read returned 0x594C0100.
+The session testbench sets up the global and session 0 registers and writes
+template 0 (32 bytes, one 4-byte late field at offset 4), then opens the
+session. The testbench plays the peer. It reads the SYN off the transmit lane
+and answers with a SYN-ACK carrying an MSS option, built with its own IPv4 and
+TCP checksums and FCS. Then it sends a 40-byte order on ``s_order_t*`` and
+acknowledges the data frame, and arms, binds and commits the template and
+acknowledges that frame too. It arms, binds and commits the template a second
+time and cancels the frame in the eighth cycle after its /S/. Every frame in
+both directions is written out. ``scripts/gate_check.py`` draws the addresses,
+sequence numbers, payloads and bind values from a fixed seed and checks:
 
-Icarus has no concurrent assertions and the testbenches hold every other input
-quiet. The top test exercises the reset and the register port only, not a
-frame through the engine.
+* every control output, and the payload of every valid beat, known in every
+  cycle after reset, and no register access with an error response,
+* exactly five frames out (SYN, ACK, order, armed frame, cancelled frame),
+  with the expected addresses, ports, flags, sequence and ACK numbers,
+* the order's payload as sent, and the armed frame's payload equal to the
+  template with the bound value in its field and a fixup word that keeps the
+  template's ones' complement sum,
+* the cancelled frame cut by /E/ after its bound field and before its fixup
+  word, with the complement of its FCS in the last four bytes,
+* seven accepted strategy responses, one ESTABLISHED event and no other,
+  ``SND_UNA`` after each ACK, and ``SND_NXT`` unchanged by the cancelled frame,
+* both captures with ``dv/scripts/check_pcap.py``, the pcap checks of the RTL
+  tests (zlib, scapy and tshark).
+
+Both session runs passed on their first complete attempt, with the same
+transmit bytes in the same cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Result
+     - Run time, peak memory
+   * - RTL at 2 sessions, commits ead7298 and 64e0580 (Verilator)
+     - passed, five frames out, the cancelled frame cut after 64 bytes,
+       ``check_pcap.py`` passed, 0 cycles with an unknown output
+     - 5 to 10 min, most of it compiling, 0.3 GB
+   * - synthesized reduced top at 2 sessions (``1_2_yosys.v`` of the run in
+       `Reduced top`_, commit ead7298, 162,347 cells, Icarus)
+     - passed, the same checks, 0 cycles with an unknown output after reset
+     - 9 min, 1.9 GB
+
+The session takes about 650 cycles. The command was ``python3
+scripts/gate_check.py session <netlist or rtl> --work <folder>``, which
+``make gate`` runs. The routed ``yl_mac_tx`` and the top netlist of ``make
+synth`` were not simulated again in this round.
+
+Icarus has no concurrent assertions. The RTL run checks the design's own
+assertions from the end of reset on, and holds them off before, because the
+random state before the first reset breaks them. Every other input is held
+quiet, and ``tick_i`` stays low, so no timer runs.
 
 Unit placement
 --------------
 
-``make unit_place UNIT=<unit>`` runs the same config up to global placement
+``make unit_place UNIT=<unit>`` runs the unit config up to global placement
 (``3_3_place_gp``) in ``/tmp/yl_unit/<unit>`` (set ``UNIT_WORK`` to move it)
 and reports the worst setup paths at WC with wires estimated from the
 placement (``syn/unit/place_timing.tcl``). The run has no hold repair, clock
-tree or routing.
+tree or routing, and the clock is still ideal, so the 150 ps of ``clk_i`` and
+``clk_io`` cancel. The worst slack covers every path group, recovery of the
+reset pins included.
 
-The earlier figures of this target (``yl_rx_parse`` +265 ps, ``yl_tcp_state``
-+248 ps at floorplan) were measured with per-unit configs, the reset false
-path of the top and older RTL. The target has not been run with the present
-config.
+The table gives one run of ``make unit_place UNIT=<unit>`` per unit at 32
+sessions, with three cores on a shared machine. Cells, flip-flops, macros and
+area are those of synthesis (``synth_stat.txt``). The RTL column names the
+commit whose RTL was read. The RTL of ``yl_mac_tx`` and ``yl_mac_rx`` is the
+same in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Area (µm²)
+     - WC setup slack after global placement
+     - RTL
+     - Run time, peak memory
+     - Make target
+   * - ``yl_mac_tx``
+     - 4,520
+     - 197
+     - 0
+     - 635
+     - +918.2 ps
+     - ead7298
+     - 7 min, 0.5 GB
+     - ``make unit_place UNIT=yl_mac_tx``
+   * - ``yl_mac_rx``
+     - 4,506
+     - 302
+     - 0
+     - 677
+     - +1121.0 ps
+     - ead7298
+     - 13 min, 0.5 GB
+     - ``make unit_place UNIT=yl_mac_rx``
+   * - ``yl_rx_parse``
+     - 24,532
+     - 3,172
+     - 0
+     - 3,340
+     - +261.4 ps
+     - 64e0580
+     - 30 min, 0.9 GB
+     - ``make unit_place UNIT=yl_rx_parse``
+   * - ``yl_tx_sched``
+     - 14,519
+     - 680
+     - 0
+     - 1,452
+     - +249.2 ps
+     - ead7298
+     - 52 min, 0.8 GB
+     - ``make unit_place UNIT=yl_tx_sched``
+   * - ``yl_spec_late``
+     - 19,938
+     - 2,191
+     - 0
+     - 2,536
+     - +168.7 ps
+     - ead7298
+     - see below
+     - ``make unit_place UNIT=yl_spec_late``
+   * - ``yl_rtx_timers``
+     - 36,036
+     - 2,352
+     - 0
+     - 4,228
+     - not placed, see below
+     - 64e0580
+     - 17 min, 0.5 GB
+     - ``make unit_place UNIT=yl_rtx_timers``
+
+Every unit placed meets setup at WC after global placement. The worst path
+of each starts at an input that drives logic in its arrival cycle:
+``rx_word_i`` into ``rx_evt_o`` of ``yl_rx_parse`` (+261.4 ps), ``kill_i``
+through to the output ``rtx_req_pop_o`` of ``yl_tx_sched`` (+249.2 ps, with
++399.0 ps for the worst path into a flop, ``spec_i`` to ``answer_seq_q``) and
+``bind_field_i`` into ``fix_q`` of ``yl_spec_late`` (+168.7 ps). The figure of
+``yl_spec_late`` is read from the global placement of its ``make pnr`` run,
+which uses the same config.
+
+``yl_rtx_timers`` stopped at pin placement, because its 4,656 pins exceed the
+4,304 slots of a 40 % die at the default pin spacing. The config now places
+its pins one track apart, which has not been run. The other units have not
+been placed with this config at 32 sessions: ``yl_tcp_state``,
+``yl_rtx_banks``, ``yl_rtx_records``, the units of ``yl_spec_tx`` other than
+``yl_spec_late`` (``yl_spec_hdr``, ``yl_spec_build``, ``yl_spec_tpl``,
+``yl_spec_arm``) and the units of ``yl_host`` (``yl_host_regs``,
+``yl_host_ingress``, ``yl_host_egress``, ``yl_host_events``).

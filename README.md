@@ -101,7 +101,8 @@ make lint elab test coverage formal mutants
 | `make model` | runs the Murphi models in `model/` (needs rumur, not in CI) |
 | `make synth` | ASAP7 synthesis of the whole design and timing at both corners (needs the OpenROAD flow, not in CI) |
 | `make pnr` | takes the units of `PNR_UNITS` one at a time through the OpenROAD flow to detailed route from `syn/unit/config.mk` and `syn/unit/unit.sdc`, checks routed nets, router DRC and setup and hold slack at WC and BC, then runs `make gate` (not in CI) |
-| `make gate` | simulates the routed `yl_mac_tx` and the synthesized top in Icarus from an unknown state (not in CI) |
+| `make pnr_top` | takes the whole top with `TOP_SESSIONS` sessions (2 by default) through the same flow and checks, from `syn/top/config.mk` and `syn/constraint.sdc` (not in CI) |
+| `make gate` | simulates the routed `yl_mac_tx` and the synthesized top in Icarus from an unknown state, then runs one session through the RTL and through the reduced top's netlist (not in CI) |
 
 ## Documents
 
@@ -142,36 +143,53 @@ The user guide starts at `doc/index.rst`.
 | size | | 447,465 cells, 52,038 flip-flops, 45 memory macros, 108,830 um2 | `make synth` |
 | `yl_mac_tx` alone, routed | every net routed, no router DRC, no negative slack at WC and BC | 5,338 nets routed, 0 DRC; setup +1033.5 ps (WC), +1294.5 ps (BC); hold +25.9 ps (WC), +7.5 ps (BC) | `make pnr` |
 | `yl_mac_rx` alone, routed | as above | 5,363 nets routed, 0 DRC; setup +891.9 ps (WC), +1666.3 ps (BC); hold +38.2 ps (WC), +5.8 ps (BC) | `make pnr` |
-| `yl_spec_late` alone, routed | as above | not reached: hold -128.2 ps after 4,259 hold buffers at clock tree synthesis (-217.3 ps on 2,136 endpoints before repair) | `make pnr` |
+| `yl_spec_late` alone, routed | as above | not reached: with the port budget on `clk_io`, hold met at clock tree synthesis (915 endpoints at -77.2 ps repaired by 584 hold buffers, +0.025 ps left, setup +181.3 ps), detailed route not finished in this round | `make pnr` |
+| clock tree insertion delay of `yl_spec_late` against the SDC's 150 ps | | 189.9 to 229.1 ps (WC), 120.3 to 149.5 ps (BC) after clock tree synthesis | `make pnr` |
+| whole top at 2 sessions, routed | every net routed, no router DRC, no negative slack at WC and BC | not reached: 162,347 cells after synthesis, the run ended in macro placement | `make pnr_top` (`TOP_SESSIONS=2`) |
+| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_spec_late` +168.7 ps; `yl_rtx_timers` stopped at pin placement, the other units not placed (`doc/synthesis.rst`) | `make unit_place` |
 | synthesized top from an unknown state in Icarus | every control output known after reset | known in every cycle after reset; ID read and two `LOCAL_MAC_LO` writes read back | `make gate` |
 | routed `yl_mac_tx` in Icarus | one test passes | 8 frames of 8 to 1514 bytes with correct preamble, padding, FCS and /T/ | `make gate` |
+| one session through the synthesized top at 2 sessions (162,347 cells) in Icarus from an unknown state | one top-level test passes | open, a 40-byte order sent and acknowledged, an armed frame bound, committed and acknowledged, a second one cancelled on the wire; 5 frames out, all checked against the session model and by the pcap checks, every control output known after reset; the same bytes in the same cycles as the RTL | `make gate` (`gate_check.py session`) |
 | line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.1% of lines and 99.4% of branches over 177 tests, 21 of 21 cover points hit | `make coverage` |
 
-Synthesis, layout and the gate-level runs used the RTL as it was before the
-per-session window scale, the probe after a window refusal, the merged line
-writes and the pure-ACK release were added (`doc/synthesis.rst`). Synthesis
-timed data pins only, before placement and without wire load. The deepest
-paths run from the send note and the compare stage into the per-session
-registers of `yl_tcp_state`.
+The figures of `make synth`, the routed `yl_mac_tx` and `yl_mac_rx` and the
+first two gate-level rows are of the RTL as it was before the per-session
+window scale, the probe after a window refusal, the merged line writes and the
+pure-ACK release were added, and the routed units predate the virtual clock
+`clk_io` (`doc/synthesis.rst`). The unit placements, the `yl_spec_late`
+layout and the session test ran on commits ead7298 and 64e0580 of this
+release. Synthesis timed data pins only, before placement and without wire
+load. The deepest paths run from the send note and the compare stage into the
+per-session registers of `yl_tcp_state`.
 
 ## Known issues
 
 Each line is a failing case, a missed target or a feature not yet built.
 
 - `make pnr` does not pass. `yl_mac_tx` and `yl_mac_rx` route with 0 DRC
-  and no negative slack at WC and BC, but `yl_spec_late` stops at clock tree
-  synthesis: 2,136 input-to-flop paths miss hold by up to 217 ps, because
-  the minimum input delay of 0 is taken from the ideal clock while the flops
-  see the clock tree, and the repair reaches the flow's buffer limit 128 ps
-  short. The port delays are to be referenced to a clock that carries a
-  neighbour's insertion delay, which has not been run.
-- `yl_tx_sched` (die enlarged for its 8,739 pins) and `yl_host_events`
-  (through clock tree synthesis) are not routed. The top, whole or at
-  reduced size, and the other units have not been laid out. The unit runs
-  use the top's port budget at each unit's edge.
-- The gate-level test of the top covers reset and register access only, and
-  the synthesis and layout figures are of the RTL before this release's last
-  changes.
+  and no negative slack at WC and BC (older RTL and SDC). `yl_spec_late`
+  now meets hold at clock tree synthesis with the port budget on the
+  virtual clock `clk_io`, but its detailed route did not finish in this
+  round.
+- The SDC gives the clock tree 150 ps of insertion delay at both corners.
+  The tree built for `yl_spec_late` has 190 to 229 ps at WC and 120 to
+  150 ps at BC, so input-to-flop hold at WC is met with buffers that make up
+  the 40 to 79 ps, and at BC inputs get up to 30 ps of credit that a
+  neighbour on the same tree would not give.
+- The whole top is not laid out at any session count. At 2 sessions it is
+  162,347 cells after synthesis, about three times what routes in 24 GB,
+  because the templates, the receive FIFO and the frame builder do not
+  shrink with the session count. Its one `make pnr_top` run ended in macro
+  placement.
+- At 32 sessions only `yl_mac_tx`, `yl_mac_rx`, `yl_rx_parse`,
+  `yl_tx_sched` and `yl_spec_late` have been placed, all with positive WC
+  setup slack. `yl_rtx_timers` stopped at pin placement (its config now
+  spaces the pins one track apart, not run), and `yl_tcp_state`,
+  `yl_rtx_banks`, `yl_rtx_records`, `yl_spec_hdr`, `yl_spec_build`,
+  `yl_spec_tpl`, `yl_spec_arm` and the four units of `yl_host` have not been
+  placed. No unit but `yl_mac_tx` and `yl_mac_rx` is routed.
+- The session test runs on the synthesized reduced top, not a routed one,
+  and Icarus checks no assertion.
 - Hold fails before placement by up to 18.9 ps (WC) and 10.0 ps (BC) on
   input-to-flop paths, left to the layout flow's hold repair.
 - The waiting bounds of the scheduler are proved only to 34 cycles, which
