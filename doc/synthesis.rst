@@ -331,3 +331,42 @@ The earlier figures of this target (``yl_rx_parse`` +265 ps, ``yl_tcp_state``
 +248 ps at floorplan) were measured with per-unit configs, the reset false
 path of the top and older RTL. The target has not been run with the present
 config.
+
+``make unit_place UNIT=yl_tcp_state`` was run once with the present config
+after the unit's inputs were narrowed to the views of ``yl_pkg``. Synthesis
+gives 119,037 cells, of which 13,175 are flip-flops, in 14,897 µm². The
+10,186 pins fit the 16,104 pin slots of the 388 µm die that 10 % utilization
+gives, so placement completes. The unit does not meet timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoints
+     - Failing
+     - Worst WC setup slack
+   * - ``check_q``
+     - 108
+     - −739.3 ps
+   * - ``inj_ctx_q``
+     - 222
+     - −617.0 ps
+   * - session fields published on ``status_o``
+     - 667
+     - −421.4 ps
+   * - ``ack_sent_q``
+     - 1,024
+     - −385.6 ps
+   * - ``ack_sent_valid_q``
+     - 32
+     - −328.0 ps
+   * - ``avail_q``
+     - 706
+     - −314.5 ps
+
+The total negative slack is −707,398.9 ps. At floorplan, before wires, the
+worst slack was +252.6 ps. The worst path starts at ``rx_evt_valid_i``, which
+selects the session whose context the compare stage reads, and about 500 ps
+of it are the buffer tree that carries that selection to the 32-way context
+multiplexer. The paths into ``ack_sent_q`` and ``avail_q`` start at
+``tx_note_i`` and read the noted session's registers through the same kind of
+multiplexer before a 32-bit compare or a four-operand sum.

@@ -169,6 +169,12 @@ Each line is a failing case, a missed target or a feature not yet built.
   (through clock tree synthesis) are not routed. The top, whole or at
   reduced size, and the other units have not been laid out. The unit runs
   use the top's port budget at each unit's edge.
+- `yl_tcp_state` is placed at 32 sessions (`make unit_place
+  UNIT=yl_tcp_state`) but misses setup at WC after global placement by
+  739.3 ps (total -707,398.9 ps). The compare stage, the injection context,
+  the session fields, `ack_sent_q` and `avail_q` all fail, mostly on the
+  32-way session multiplexers behind `rx_evt_valid_i` and `tx_note_i`, and
+  the unit has not been re-pipelined (`doc/synthesis.rst`).
 - The gate-level test of the top covers reset and register access only, and
   the synthesis and layout figures are of the RTL before this release's last
   changes.
