@@ -330,7 +330,7 @@ tree or routing.
 The earlier figures of this target (``yl_rx_parse`` +265 ps, ``yl_tcp_state``
 +248 ps at floorplan) were measured with per-unit configs, the reset false
 path of the top and older RTL. The target has not been run with the present
-config on those units.
+config on ``yl_rx_parse``.
 
 ``yl_spec_late`` (21,768 cells after synthesis, 2,240 flops, 2,748 µm²) has
 a worst setup slack of +140.8 ps at WC after global placement, on a path from
