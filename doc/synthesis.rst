@@ -568,3 +568,42 @@ slack is +397.9 ps from ``bind_field_i`` and +360.5 ps from ``bind_value_i``
 (``report_checks -from`` on the same placed database). Note that this run
 gives every input the top's input delay of 470.6 ps, also ``init_i`` and
 ``desc_i``, which on the die come from registers of ``yl_spec_arm``.
+
+``make unit_place UNIT=yl_tcp_state`` was run once with the present config
+after the unit's inputs were narrowed to the views of ``yl_pkg``. Synthesis
+gives 119,037 cells, of which 13,175 are flip-flops, in 14,897 µm². The
+10,186 pins fit the 16,104 pin slots of the 388 µm die that 10 % utilization
+gives, so placement completes. The unit does not meet timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoints
+     - Failing
+     - Worst WC setup slack
+   * - ``check_q``
+     - 108
+     - −739.3 ps
+   * - ``inj_ctx_q``
+     - 222
+     - −617.0 ps
+   * - session fields published on ``status_o``
+     - 667
+     - −421.4 ps
+   * - ``ack_sent_q``
+     - 1,024
+     - −385.6 ps
+   * - ``ack_sent_valid_q``
+     - 32
+     - −328.0 ps
+   * - ``avail_q``
+     - 706
+     - −314.5 ps
+
+The total negative slack is −707,398.9 ps. At floorplan, before wires, the
+worst slack was +252.6 ps. The worst path starts at ``rx_evt_valid_i``, which
+selects the session whose context the compare stage reads, and about 500 ps
+of it are the buffer tree that carries that selection to the 32-way context
+multiplexer. The paths into ``ack_sent_q`` and ``avail_q`` start at
+``tx_note_i`` and read the noted session's registers through the same kind of
+multiplexer before a 32-bit compare or a four-operand sum.

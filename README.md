@@ -190,6 +190,12 @@ Each line is a failing case, a missed target or a feature not yet built.
   placed. No unit but `yl_mac_tx` and `yl_mac_rx` is routed.
 - The session test runs on the synthesized reduced top, not a routed one,
   and Icarus checks no assertion.
+- `yl_tcp_state` is placed at 32 sessions (`make unit_place
+  UNIT=yl_tcp_state`) but misses setup at WC after global placement by
+  739.3 ps (total -707,398.9 ps). The compare stage, the injection context,
+  the session fields, `ack_sent_q` and `avail_q` all fail, mostly on the
+  32-way session multiplexers behind `rx_evt_valid_i` and `tx_note_i`, and
+  the unit has not been re-pipelined (`doc/synthesis.rst`).
 - Hold fails before placement by up to 18.9 ps (WC) and 10.0 ps (BC) on
   input-to-flop paths, left to the layout flow's hold repair.
 - The waiting bounds of the scheduler are proved only to 34 cycles, which
