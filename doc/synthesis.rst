@@ -562,8 +562,9 @@ been placed with this config at 32 sessions: ``yl_tcp_state``,
 ``yl_host_ingress``, ``yl_host_egress``, ``yl_host_events``).
 
 After the bind's fixup sum was restructured, ``yl_spec_late`` (21,768
-cells after synthesis, 2,240 flops, 2,748 µm²) has a worst setup slack of +140.8 ps at WC after global placement, on a path from
-``init_i`` into ``fix_q``. From the bind request into ``fix_q`` the worst
+cells after synthesis, 2,240 flops, 2,748 µm²) has a worst setup slack of
++140.8 ps at WC after global placement, on a path from ``init_i`` into
+``fix_q``. From the bind request into ``fix_q`` the worst
 slack is +397.9 ps from ``bind_field_i`` and +360.5 ps from ``bind_value_i``
 (``report_checks -from`` on the same placed database). Note that this run
 gives every input the top's input delay of 470.6 ps, also ``init_i`` and
