@@ -293,8 +293,7 @@ Code review
      - minor
      - An offer covered by an ACK is withdrawn, a go-back with nothing
        granted then ends, and the scheduler pops a retransmission only
-       while its offer is valid. The room still follows the oldest record
-       while a go-back is on the wire (see the README).
+       while its offer is valid. The room during a go-back is C-20.
      - ``top/peer_lossy_a`` to ``_c``, ``unit/tx/sched``
    * - C-16
      - An ARM checked up to 5 cycles after an order packet's last beat was
@@ -326,3 +325,97 @@ Code review
      - ``unit/spec`` disarm (kill one cycle before, at and one cycle after
        the commit point), ``top/kill_commit_point_abort``,
        ``top/kill_commit_point_retry_limit``, ``top/rst_commit_point_boundary``
+   * - C-20
+     - While a go-back of a session was on the wire, reclaim stopped, so an
+       ACK that covered resent records freed no room and an order sent after
+       it was dropped with ``ODROP_ROOM``.
+     - throughput
+     - Reclaim runs during a go-back. It holds only the records the running
+       walk has not passed and a record whose resend is granted or on the
+       wire, until that frame's note.
+     - ``unit/rtx`` goback_room, ``top/order_room_during_go_back``
+   * - C-21
+     - The rules for a kill against ``tick_i`` and a received RST, a COMMIT
+       at the reservation lapse, a CANCEL in a kill cycle and the RTO tick
+       against the commit point were read off the RTL, and no test placed
+       requests on their boundaries.
+     - test gap
+     - Each rule has a top-level test with the requests on the boundary the
+       interface gives and one cycle either side, written from
+       :doc:`interface` alone.
+     - ``top/kill_commit_point_abort``, ``top/kill_commit_point_retry_limit``,
+       ``top/rst_commit_point_boundary``, ``top/commit_at_reservation_lapse``,
+       ``top/cancel_in_kill_cycle``, ``top/rto_tick_commit_point``
+   * - C-22
+     - The per-session waiting bound of :doc:`tx` counted every decision in
+       which a request was eligible. A bounded search found session 0's new
+       data losing 10 decisions against a bound of 9, because its own
+       retransmissions outrank it and mask it while the other session is
+       served, and the count grows by one a round.
+     - specification
+     - The bound is stated over consecutive eligible decisions, restarting
+       when the session's own frame masks the request, and proved so,
+       unbounded, by k-induction at two and three sessions with the pure-ACK
+       release free. The simulation assertions count the same way.
+     - ``make formal`` (``tx_sched_wait``, ``tx_sched_wait3``), the wait
+       assertions of ``yl_toe``
+   * - C-23
+     - Mutant 39 of ``yl_spec_late`` survived, because its loop could write
+       past its array and the language drops such a write.
+     - test gap
+     - Every array of ``yl_spec_late`` is written whole or with
+       ``foreach``, so no index can leave its array. Row 39's line is gone
+       and the unit's rows run in ``make mutants``.
+     - ``make mutants``
+   * - C-24
+     - The random speculative test favoured an unreached corner case only
+       after round 40, so a new seed could miss one.
+     - test gap
+     - Three rounds in four aim at a required case not yet reached, and the
+       test fails when a case is first reached after round 60. It runs on
+       five seeds.
+     - ``top/spec_random_a`` to ``_e``
+   * - C-25
+     - An ARM checked in the two cycles after a fast retransmission ended
+       was refused with ``REFUSE_ROOM`` although every record of its session
+       was acknowledged, because the resent record is reclaimed only after
+       its frame. The interface did not say so, and the model expected
+       acceptance.
+     - specification
+     - :doc:`interface` states when room held by a resend is freed, and the
+       model allows that refusal.
+     - ``top/spec_random_e``
+   * - C-26
+     - The minimum port delays of 0 were taken from the ideal clock, while
+       the unit's flops see the clock tree, so 2,136 input paths of
+       ``yl_spec_late`` missed hold by up to 217 ps after clock tree
+       synthesis and the repair ran out of buffers.
+     - clock missed
+     - The port budget is referenced to a virtual clock ``clk_io`` with
+       150 ps of source latency, and ``clk_i`` carries the same as ideal
+       latency until the tree is built.
+     - ``make pnr`` (``yl_spec_late`` meets hold after clock tree synthesis,
+       see :doc:`synthesis`)
+   * - C-27
+     - Every unit took the whole per-session configuration and state
+       arrays, 214 and 185 bits a session, of which most units read a few
+       fields, so thousands of unused pins crossed each unit edge.
+     - wiring
+     - Each unit takes a view struct of ``yl_pkg`` with only the fields it
+       reads, built at the top.
+     - ``make lint``, ``make elab``, every unit and top test
+   * - C-28
+     - Header helpers, the IPv4 and TCP offsets, the ones' complement add and
+       fold, and the window scale cap each had two or three copies, and the
+       window refusal report reused the kill type.
+     - maintenance
+     - One copy each in ``yl_spec_pkg`` and ``yl_pkg``, and the refusal
+       report has its own type.
+     - ``unit/spec``, ``unit/tx``, ``unit/tcp_state``, top tests
+   * - C-29
+     - ``yl_rtx_timers`` computed the backed-off RTO of all 32 sessions every
+       cycle and used it only when a timer started.
+     - area
+     - The start value is computed once, for the session that starts.
+     - ``unit/rtx`` timers, ``top/rto_backoff``,
+       ``top/rto_register_change``
