@@ -419,3 +419,9 @@ Code review
      - The start value is computed once, for the session that starts.
      - ``unit/rtx`` timers, ``top/rto_backoff``,
        ``top/rto_register_change``
+   * - C-30
+     - The requirements name an RTO timer wheel, and the RTL keeps one
+       countdown per session advanced by ``tick_i``, which no document said.
+     - specification
+     - :doc:`rtx` states the choice, its reason and its cell cost.
+     - ``unit/rtx`` timers
