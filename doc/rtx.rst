@@ -373,8 +373,8 @@ arriving in the cycle it applies the repeated FIN or in the next one.
 Countdowns instead of a timer wheel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The requirements name an RTO timer wheel. The unit keeps one countdown per
-session instead, and all 32 countdowns move on the same ``tick_i``. A wheel
+The RTO timers are not kept in a timer wheel. The unit keeps one countdown
+per session, and all 32 countdowns move on the same ``tick_i``. A wheel
 files every running timer in the slot of its deadline and serves one slot a
 tick. It needs a list per slot in a RAM, an unlink and a relink whenever a
 timer restarts, which an ACK can cause in every cycle, and a cycle per session
