@@ -354,6 +354,9 @@ No other unit was routed at 32 sessions in this round. The units below about
    * - ``yl_rtx_timers``
      - 36,036
      - pin placement (see `Unit placement`_)
+   * - ``yl_rtx_records``
+     - 38,528
+     - global placement, WC setup +605.8 ps
    * - ``yl_spec_late``
      - 19,938
      - detailed route, not finished (above)
@@ -515,6 +518,15 @@ same in both.
      - 64e0580
      - 30 min, 0.9 GB
      - ``make unit_place UNIT=yl_rx_parse``
+   * - ``yl_rtx_records``
+     - 38,528
+     - 5,765
+     - 8
+     - 7,428
+     - +605.8 ps
+     - 64e0580
+     - 29 min, 1.1 GB
+     - ``make unit_place UNIT=yl_rtx_records``
    * - ``yl_tx_sched``
      - 14,519
      - 680
@@ -548,15 +560,16 @@ of each starts at an input that drives logic in its arrival cycle:
 ``rx_word_i`` into ``rx_evt_o`` of ``yl_rx_parse`` (+261.4 ps), ``kill_i``
 through to the output ``rtx_req_pop_o`` of ``yl_tx_sched`` (+249.2 ps, with
 +399.0 ps for the worst path into a flop, ``spec_i`` to ``answer_seq_q``) and
-``bind_field_i`` into ``fix_q`` of ``yl_spec_late`` (+168.7 ps). The figure of
-``yl_spec_late`` is read from the global placement of its ``make pnr`` run,
+``bind_field_i`` into ``fix_q`` of ``yl_spec_late`` (+168.7 ps), and
+``ord_commit_i`` into ``bank_free_o`` of ``yl_rtx_records`` (+605.8 ps). The
+figure of ``yl_spec_late`` is read from the global placement of its ``make pnr`` run,
 which uses the same config.
 
 ``yl_rtx_timers`` stopped at pin placement, because its 4,656 pins exceed the
 4,304 slots of a 40 % die at the default pin spacing. The config now places
 its pins one track apart, which has not been run. The other units have not
 been placed with this config at 32 sessions: ``yl_tcp_state``,
-``yl_rtx_banks``, ``yl_rtx_records``, the units of ``yl_spec_tx`` other than
+``yl_rtx_banks``, the units of ``yl_spec_tx`` other than
 ``yl_spec_late`` (``yl_spec_hdr``, ``yl_spec_build``, ``yl_spec_tpl``,
 ``yl_spec_arm``) and the units of ``yl_host`` (``yl_host_regs``,
 ``yl_host_ingress``, ``yl_host_egress``, ``yl_host_events``).

@@ -146,7 +146,7 @@ The user guide starts at `doc/index.rst`.
 | `yl_spec_late` alone, routed | as above | not reached: with the port budget on `clk_io`, hold met at clock tree synthesis (915 endpoints at -77.2 ps repaired by 584 hold buffers, +0.025 ps left, setup +181.3 ps), detailed route not finished in this round | `make pnr` |
 | clock tree insertion delay of `yl_spec_late` against the SDC's 150 ps | | 189.9 to 229.1 ps (WC), 120.3 to 149.5 ps (BC) after clock tree synthesis | `make pnr` |
 | whole top at 2 sessions, routed | every net routed, no router DRC, no negative slack at WC and BC | not reached: 162,347 cells after synthesis, the run ended in macro placement | `make pnr_top` (`TOP_SESSIONS=2`) |
-| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_spec_late` +168.7 ps; `yl_rtx_timers` stopped at pin placement, the other units not placed (`doc/synthesis.rst`) | `make unit_place` |
+| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_spec_late` +168.7 ps, `yl_rtx_records` +605.8 ps; `yl_rtx_timers` stopped at pin placement, the other units not placed (`doc/synthesis.rst`) | `make unit_place` |
 | synthesized top from an unknown state in Icarus | every control output known after reset | known in every cycle after reset; ID read and two `LOCAL_MAC_LO` writes read back | `make gate` |
 | routed `yl_mac_tx` in Icarus | one test passes | 8 frames of 8 to 1514 bytes with correct preamble, padding, FCS and /T/ | `make gate` |
 | one session through the synthesized top at 2 sessions (162,347 cells) in Icarus from an unknown state | one top-level test passes | open, a 40-byte order sent and acknowledged, an armed frame bound, committed and acknowledged, a second one cancelled on the wire; 5 frames out, all checked against the session model and by the pcap checks, every control output known after reset; the same bytes in the same cycles as the RTL | `make gate` (`gate_check.py session`) |
@@ -182,10 +182,10 @@ Each line is a failing case, a missed target or a feature not yet built.
   shrink with the session count. Its one `make pnr_top` run ended in macro
   placement.
 - At 32 sessions only `yl_mac_tx`, `yl_mac_rx`, `yl_rx_parse`,
-  `yl_tx_sched` and `yl_spec_late` have been placed, all with positive WC
-  setup slack. `yl_rtx_timers` stopped at pin placement (its config now
+  `yl_tx_sched`, `yl_rtx_records` and `yl_spec_late` have been placed, all
+  with positive WC setup slack. `yl_rtx_timers` stopped at pin placement (its config now
   spaces the pins one track apart, not run), and `yl_tcp_state`,
-  `yl_rtx_banks`, `yl_rtx_records`, `yl_spec_hdr`, `yl_spec_build`,
+  `yl_rtx_banks`, `yl_spec_hdr`, `yl_spec_build`,
   `yl_spec_tpl`, `yl_spec_arm` and the four units of `yl_host` have not been
   placed. No unit but `yl_mac_tx` and `yl_mac_rx` is routed.
 - The session test runs on the synthesized reduced top, not a routed one,
