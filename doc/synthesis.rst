@@ -559,7 +559,7 @@ Every unit placed meets setup at WC after global placement. The worst path
 of each starts at an input that drives logic in its arrival cycle:
 ``rx_word_i`` into ``rx_evt_o`` of ``yl_rx_parse`` (+261.4 ps), ``kill_i``
 through to the output ``rtx_req_pop_o`` of ``yl_tx_sched`` (+249.2 ps, with
-+399.0 ps for the worst path into a flop, ``spec_i`` to ``answer_seq_q``) and
++399.0 ps for the worst path into a flop, ``spec_i`` to ``answer_seq_q``),
 ``bind_field_i`` into ``fix_q`` of ``yl_spec_late`` (+168.7 ps), and
 ``ord_commit_i`` into ``bank_free_o`` of ``yl_rtx_records`` (+605.8 ps). The
 figure of ``yl_spec_late`` is read from the global placement of its ``make pnr`` run,
