@@ -979,7 +979,10 @@ package host_tb_pkg;
         vif.pay = p;
         @(negedge vif.clk);
       end
+
+      // Fill the beat with noise while it is not valid, which the egress must ignore
       vif.pay_valid = 1'b0;
+      vif.pay = rx_pay_t'({$urandom, $urandom, $urandom});
       f.last_at = cycle;
       if (f.lead < 0) begin
         last_due = (cycle + rnd(1, verdict_max) > last_due) ? cycle + rnd(1, verdict_max) :
