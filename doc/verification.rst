@@ -68,9 +68,9 @@ Running the tests
 
 Every testbench is a folder under ``dv`` with a ``files.f``, a ``top`` file
 naming its top module and a ``tests.list`` with one test a line. ``make test``
-builds each of them and runs every row of every ``tests.list`` on its fixed
-seed, and ``make coverage`` runs the same rows again with coverage (see `Code
-coverage`_). Tests that are known to fail are listed in
+builds each of them with coverage and runs every row of every ``tests.list``
+on its fixed seed, and ``make coverage`` reads the coverage data of those runs
+(see `Code coverage`_). Tests that are known to fail are listed in
 ``dv/known_failures.txt``, and the README gives the results.
 
 .. list-table::
@@ -141,10 +141,6 @@ A single test can also be run by hand from the repository root after a build:
      - print every frame, order verdict and peer segment as it is checked
    * - ``+trace_lanes``
      - print every non-idle transmit word
-   * - ``+rst_peer_check``
-     - the exchange peer takes a whole frame of a killed session and accepts
-       only an RST at its ``rcv_nxt`` (always on in the kill tests of
-       `Interface boundary tests`_)
 
 A test prints a line at each phase, its measured figures and its cover
 counts. It ends with ``TEST PASSED`` or with ``TEST FAILED:`` and the count
@@ -184,7 +180,10 @@ the effective MSS and shift) together with the list of committed segments and
 their bytes. A peer segment is applied to the model in the cycle its last FCS
 byte is on ``xgmii_rxd_i``, following the receive steps of :doc:`tcp` in
 order. An order is decided at its first beat and committed at its last, as in
-:doc:`interface`.
+:doc:`interface`. The exchange peer takes a whole speculative frame of a
+session that is being killed like any other frame, and it accepts an RST of
+the engine only at its own ``rcv_nxt`` (RFC 5961, section 3.2), so every kill
+RST must follow exactly what reached the peer.
 
 The engine's timing is not modelled to the cycle. Where the specification
 leaves the cycle free, the model checks a bound instead:
@@ -198,6 +197,10 @@ leaves the cycle free, the model checks a bound instead:
   followed by a pure ACK.
 * A segment is sent again only after ``RTO_INIT - 1`` ticks or after the third
   duplicate ACK.
+* While the fast retransmit of a record is granted or on the wire, and up to
+  4 cycles after its frame, an ARM may also be refused with
+  ``REFUSE_ROOM`` for room counted from that record, because the record is
+  not reclaimed before its resend has left even when an ACK covers it.
 * Every event must match a cause that the model has already seen, with merged
   events counted once each. A code that was pending for more than 64 cycles
   must drain before any later code of the same session, and an ORDER_DROPPED
@@ -553,10 +556,9 @@ Interface boundary tests
 Each of these tests places two requests exactly on a boundary that
 :doc:`interface` gives, and one cycle or more either side, and checks the
 outcome stated there. A test fails when one of its offsets could not be
-placed. In the kill tests the exchange peer takes a whole frame of the killed
-session like any other, and it must accept the engine's RST (sequence equal
-to its ``rcv_nxt``), so a frame that completes must be committed and one that
-ends with /E/ must not be.
+placed. In the kill tests a frame that completes must be committed and one
+that ends with /E/ must not be, so that the peer accepts the RST (see
+`Reference model`_).
 
 .. list-table::
    :header-rows: 1
@@ -1080,10 +1082,11 @@ bits without overlapping.
 Code coverage
 -------------
 
-You measure code coverage with ``make coverage``. It builds every testbench
-again with ``--coverage-line --coverage-user``, runs every test of every
-``tests.list`` on its fixed seed in ``build/coverage``, and then runs
-``scripts/coverage_report.py``. The script merges the data file of each test
+You measure code coverage with ``make coverage``. ``make test`` builds every
+testbench with ``--coverage-line --coverage-user``, so each test leaves its
+data file in ``build/sim``, and ``make coverage`` runs ``make test`` first
+(once per ``make`` command) and then ``scripts/coverage_report.py``. The
+script merges the data file of each test
 with ``verilator_coverage``, keeps the points in ``rtl/``, prints a line and
 branch figure per RTL file and in total, and checks the cover points of the
 test plan.
@@ -1122,7 +1125,7 @@ stale.
    :header-rows: 1
    :widths: 35 65
 
-   * - Output in ``build/coverage``
+   * - Output in ``build/sim``
      - Contents
    * - ``merged.dat``
      - all tests merged by ``verilator_coverage --write``
@@ -1132,8 +1135,8 @@ stale.
      - sources annotated by ``verilator_coverage --annotate-points``
 
 You can report on some testbenches alone, for example after
-``python3 dv/run_tests.py unit/mac --coverage --build-dir build/coverage``,
-with ``python3 scripts/coverage_report.py build/coverage unit/mac``. The
+``python3 dv/run_tests.py unit/mac --coverage``, with
+``python3 scripts/coverage_report.py build/sim unit/mac``. The
 cover points are then missed, because only the top-level tests print them.
 
 Exclusions

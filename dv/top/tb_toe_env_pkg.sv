@@ -87,9 +87,6 @@ package tb_toe_env_pkg;
     int          last_tx_session = -1;
     toe_segment  tx_note_queue[$];
 
-    // The peer must accept every RST of a kill, a whole speculative frame before it counting as taken
-    bit          rst_peer_check;
-
     // Sessions whose TCP behaviour a test checks itself, with their m_rx beats
     bit          own_checks[NUM_SESSIONS];
     mailbox #(yl_rx_beat) own_rx = new();
@@ -113,7 +110,6 @@ package tb_toe_env_pkg;
       end
       if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
       trace = $test$plusargs("trace");
-      rst_peer_check = $test$plusargs("rst_peer_check");
       tx_pcap  = new({outdir, "/tx.pcap"});
       rx_pcap  = new({outdir, "/rx.pcap"});
       rx_notes = $fopen({outdir, "/rx_faults.txt"}, "w");
@@ -249,6 +245,8 @@ package tb_toe_env_pkg;
       s.rst_seq_alt_valid = 0;
       s.killed_whole_valid = 0;
       s.fast_rtx_allowed = 0;
+      s.fast_rtx_head = -1;
+      s.fast_rtx_done = -1;
       s.goback_next   = -1;
       s.peer_state    = PEER_LISTEN;
       s.peer_received.delete();
@@ -969,6 +967,7 @@ package tb_toe_env_pkg;
           s.dup_acks_sent++;
           if (s.dup_acks_sent == 3) begin
             s.fast_rtx_allowed = 1;
+            s.fast_rtx_head    = first_live(s);
             s.rtx_allowance++;
           end
         end else if (f.ack != s.snd_una) begin
@@ -1142,7 +1141,7 @@ package tb_toe_env_pkg;
         if (s.rst_seq_alt_valid && f.seq == s.rst_seq_alt) hit("tx RST after a killed frame's commit point");
         else if (f.seq != s.snd_nxt) error($sformatf("%s: RST sequence, expected %08x", tag, s.snd_nxt));
         else if (s.rst_seq_alt_valid) hit("tx RST before a killed frame's commit point");
-        if (rst_peer_check) peer_take_rst(s, f, tag);
+        peer_take_rst(s, f, tag);
         s.rst_seq_alt_valid = 0;
         s.expect_rst = 0;
         s.peer_state = PEER_CLOSED;
@@ -1306,6 +1305,7 @@ package tb_toe_env_pkg;
         // The model sees a frame at its end, so a go-back frame may end after a third duplicate ACK
         if (s.fast_rtx_allowed && !continuing) begin
           s.fast_rtx_allowed = 0;
+          s.fast_rtx_done    = item.end_cycle;
           s.fast_rtx_frames++;
           s.goback_next = -1;
         end else begin
@@ -1767,6 +1767,14 @@ package tb_toe_env_pkg;
       view.window       = int'(s.right_edge - s.snd_nxt);
       view.bank_free    = s.bank_free();
       view.records_full = s.segments.size() - live >= NUM_RECORDS;
+
+      // A fast retransmit holds its record until its frame has left, even once it is acknowledged
+      if (s.fast_rtx_head >= 0 && s.fast_rtx_head < live &&
+          (s.fast_rtx_allowed || cycle <= s.fast_rtx_done + 4)) begin
+        view.room_held      = 1;
+        view.records_held   = s.segments.size() - s.fast_rtx_head >= NUM_RECORDS;
+        view.bank_free_held = 4096 - ((s.commit_tail - (s.segments[s.fast_rtx_head].seq & ~32'd15)) & 32'hFFFF);
+      end
       return view;
     endfunction
 
@@ -1788,7 +1796,7 @@ package tb_toe_env_pkg;
     function bit [15:0] arm_allowed(arm_view_t view, toe_template shape);
       bit [15:0] allowed;
       allowed = 0;
-      for (int combo = 0; combo < 32; combo++) begin
+      for (int combo = 0; combo < 64; combo++) begin
         bit busy;
         bit ingress;
         bit unsent;
@@ -1819,6 +1827,10 @@ package tb_toe_env_pkg;
         if (combo[4]) begin
           if (!view.ingress_late) continue;
           ingress = 1;
+        end
+        if (combo[5]) begin
+          if (!view.room_held) continue;
+          room = view.records_held || view.bank_free_held < shape.length;
         end
         allowed[arm_reason(view, shape, busy, ingress, unsent, retransmit, room)] = 1;
       end
@@ -2526,7 +2538,7 @@ package tb_toe_env_pkg;
       if (frame.segment != null) frame.segment.data = f.payload;
       if (frame.killed || s.state == TCP_CLOSED) begin
         // The peer cannot tell a killed frame from any other, so it takes it when it is in order
-        if (rst_peer_check && frame.segment == null && s.link == null && s.peer_state != PEER_CLOSED &&
+        if (frame.segment == null && s.link == null && s.peer_state != PEER_CLOSED &&
             f.seq == s.peer_rcv_nxt) begin
           foreach (f.payload[i]) s.peer_received.push_back(f.payload[i]);
           s.peer_rcv_nxt       += f.payload.size();
