@@ -340,16 +340,20 @@ slack is +397.9 ps from ``bind_field_i`` and +360.5 ps from ``bind_value_i``
 gives every input the top's input delay of 470.6 ps, also ``init_i`` and
 ``desc_i``, which on the die come from registers of ``yl_spec_arm``.
 
-``make unit_place UNIT=yl_tcp_state`` was run once with the present config
-after the unit's inputs were narrowed to the views of ``yl_pkg``. Synthesis
-gives 119,037 cells, of which 13,175 are flip-flops, in 14,897 µm². The
-10,186 pins fit the 16,104 pin slots of the 388 µm die that 10 % utilization
-gives, so placement completes. The unit does not meet timing.
+``make unit_place UNIT=yl_tcp_state`` was run after the unit's inputs were
+narrowed to the views of ``yl_pkg``. Synthesis gives 119,037 cells, of which
+13,175 are flip-flops, in 14,897 µm². A first run at 10 % utilization placed
+the 10,186 pins on a 388 µm die and gave the figures below. The config now
+asks for 25 % utilization with pins one track apart, which gives a 246 µm die
+with 20,388 pin slots and halves the wire length of the port nets. On that die
+the worst WC setup slack after global placement is −216.9 ps (total
+−175,186.1 ps), on a path from ``rx_evt_valid_i`` into ``inj_ctx_q``. The unit
+does not meet timing on either die.
 
 .. list-table::
    :header-rows: 1
 
-   * - Endpoints
+   * - Endpoints (388 µm die)
      - Failing
      - Worst WC setup slack
    * - ``check_q``

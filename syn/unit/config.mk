@@ -48,7 +48,8 @@ export DIE_AREA = 0 0 150 150
 export CORE_AREA = 4 4 146 146
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(UNIT),yl_tcp_state)
-export CORE_UTILIZATION = 10
+export CORE_UTILIZATION = 25
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else
 export CORE_UTILIZATION = 40
 endif

@@ -171,7 +171,8 @@ Each line is a failing case, a missed target or a feature not yet built.
   use the top's port budget at each unit's edge.
 - `yl_tcp_state` is placed at 32 sessions (`make unit_place
   UNIT=yl_tcp_state`) but misses setup at WC after global placement by
-  739.3 ps (total -707,398.9 ps). The compare stage, the injection context,
+  216.9 ps (total -175,186.1 ps) on a 246 µm die, and by 739.3 ps on the
+  earlier 388 µm die. The compare stage, the injection context,
   the session fields, `ack_sent_q` and `avail_q` all fail, mostly on the
   32-way session multiplexers behind `rx_evt_valid_i` and `tx_note_i`, and
   the unit has not been re-pipelined (`doc/synthesis.rst`).
