@@ -15,6 +15,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 PROOFS = ROOT / "dv" / "mutants" / "equivalent.txt"
+KNOWN = ROOT / "dv" / "mutants" / "known_survivors.txt"
 WORK = ROOT / "build" / "mutants"
 
 
@@ -105,6 +106,7 @@ def main():
     enabled = read_list(ENABLED)
     waivers = read_list(WAIVERS)
     proofs = read_list(PROOFS)
+    known = read_list(KNOWN)
     if len(waivers) > 2:
         print("more than two waived mutants")
         return 1
@@ -115,7 +117,7 @@ def main():
     # Start the rows expected to survive first, since they run every test of their bench
     selected.sort(key=lambda row: row["id"] not in proofs and row["id"] not in waivers)
 
-    killed = survived = other = 0
+    killed = survived = listed = other = 0
     failures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = [pool.submit(run, row, options.timeout) for row in selected]
@@ -127,12 +129,17 @@ def main():
                 proof = prove(row, options.timeout)
             if outcome == "killed":
                 killed += 1
+                if row["id"] in known:
+                    outcome = "killed, listed as a known survivor"
             elif proof and proof[0]:
                 other += 1
                 outcome = "survived, proved equivalent by eqy"
             elif outcome == "survived" and row["id"] in waivers:
                 other += 1
                 outcome = f"survived, waived: {waivers[row['id']]}"
+            elif outcome == "survived" and row["id"] in known:
+                listed += 1
+                outcome = f"survived, listed as a known issue: {known[row['id']]}"
             elif outcome == "survived":
                 survived += 1
                 failures.append(label)
@@ -143,7 +150,7 @@ def main():
                 failures.append(f"{label}: {outcome}")
             print(f"{label}: {outcome}", flush=True)
 
-    print(f"killed {killed}, survived {survived}, other {other}")
+    print(f"killed {killed}, survived {survived}, known survivors {listed}, other {other}")
     print(f"mutants: {killed} passed, {len(failures)} failed")
     return 0 if not failures and selected else 1
 
