@@ -82,8 +82,9 @@ AXI4-Stream.
 ## Running
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
-yices, bitwuzla and abc, eqy, Python 3 with scapy, and tshark. CI runs
-`.ci/run`, which installs tshark and scapy and then runs the test command:
+yices, bitwuzla and abc, eqy, Python 3 with scapy, and tshark. ccache is
+used when it is installed. CI runs `.ci/run`, which installs tshark, ccache
+and scapy and then runs the test command:
 
 ```
 make lint elab test coverage formal mutants
@@ -93,13 +94,14 @@ make lint elab test coverage formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/yl_toe.f`, waivers in `rtl/lint.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, multiply driven or undriven net |
-| `make test` | builds every testbench under `dv/` and runs its tests on fixed seeds |
-| `make formal` | runs the SymbiYosys proofs in `dv/formal` |
+| `make test` | builds every testbench under `dv/` with coverage and assertions on and runs its tests on fixed seeds, as many at once as there are cores |
+| `make coverage` | runs `make test` if it has not run, merges its coverage data and checks 90% of the RTL's lines and branches and every cover point of the test plan |
+| `make formal` | runs the SymbiYosys proofs in `dv/formal`, as many at once as there are cores |
 | `make mutants` | applies each enabled row of `dv/mutants/mutants.csv` to a copy and runs its testbench, and the eqy proof of a listed equivalent survivor |
 | `make mutant-proofs` | runs the eqy proofs of the surviving mutants listed in `dv/mutants/equivalent.txt` |
-| `make coverage` | runs every test again with Verilator line and branch coverage and checks 90% of the RTL's lines and branches and every cover point of the test plan |
 | `make model` | runs the Murphi models in `model/` (needs rumur, not in CI) |
 | `make synth` | ASAP7 synthesis of the whole design and timing at both corners (needs the OpenROAD flow, not in CI) |
+| `make unit_place UNIT=<unit>` | places one unit at 32 sessions and reports its WC setup slack after global placement (not in CI) |
 | `make pnr` | takes the units of `PNR_UNITS` one at a time through the OpenROAD flow to detailed route from `syn/unit/config.mk` and `syn/unit/unit.sdc`, checks routed nets, router DRC and setup and hold slack at WC and BC, then runs `make gate` (not in CI) |
 | `make pnr_top` | takes the whole top with `TOP_SESSIONS` sessions (2 by default) through the same flow and checks, from `syn/top/config.mk` and `syn/constraint.sdc` (not in CI) |
 | `make gate` | simulates the routed `yl_mac_tx` and the synthesized top in Icarus from an unknown state, then runs one session through the RTL and through the reduced top's netlist (not in CI) |
@@ -122,108 +124,119 @@ The user guide starts at `doc/index.rst`.
 
 ## Measured results
 
+The ID register reads 0x594C0100 (block code 0x594C, version 1.0). The
+simulation, coverage, formal and mutant figures are of the RTL of this tree.
+Synthesis is of an earlier commit of the same tree (efcdd5b), before the
+restructured bind fixup sum of `yl_spec_late` and the shared window scale cap.
+A release also needs `make pnr` to pass, which it does not yet (see known
+issues).
+
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| commit to /S/ with the port reserved, over random traffic | at most 2 cycles | 2 cycles for every commit (92 in `commit_to_start`, and every commit of `spec_random_a` to `_c`) | `make test` (`top/commit_to_start`, `top/spec_random_a`) |
+| commit to /S/ with the port reserved, over random traffic | at most 2 cycles | 2 cycles for every commit (92 in `commit_to_start`, and every commit of `spec_random_a` to `_e`) | `make test` (`top/commit_to_start`, `top/spec_random_a` to `_e`) |
 | a bind to its bytes on the wire | at most 2 cycles | 2 cycles for 342 binds at their deadline, fields in the fixup's word included | `make test` (`top/bind_to_wire`) |
 | cancel honored | up to the cycle before the last payload word | honored from 22 cycles to 1 cycle before it (32 cases), refused in its cycle (5 cases) | `make test` (`top/cancel_window`) |
 | commit to /S/ on a busy port | longest frame in words plus 3 | 194 cycles behind a 191-word frame with /T/ in lane 6 and the deficit at its limit | `make test` (`top/busy_port_commit`) |
 | last FCS byte of an ACK to the updated window in the scheduler's request register | at most 6 cycles | 5 to 6 cycles | `make test` (`top/ack_latency`) |
-| speculative corner cases reached in random runs | each case reached | every case of the test plan reached on each of three seeds, for example fixup sent as 0x0000 1 to 4 times and as 0xFFFF 4 to 7 times, a TCP checksum of 0x0000 2 to 4 times, every ARM refusal reason, a BIND too late 1 to 5 times, ABORT with the frame on the wire 1 to 3 times | `make test` (`top/spec_random_a` to `_c`) |
-| every byte delivered once and in order through a lossy peer | no loss, duplicate or reorder | 3 seeds, 4 to 7 sessions, 24,940 to 44,910 bytes to the peer and 20,945 to 41,685 from it, with 10 to 80 frames lost, 12 to 31 duplicated, 9 to 48 reordered, 7 to 47 resends and 4 to 6 window probes | `make test` (`top/peer_lossy_a` to `_c`) |
+| speculative corner cases reached in random runs | each case reached | every case of the test plan reached on each of five seeds, all of them by round 28 to 41 of 120 | `make test` (`top/spec_random_a` to `_e`) |
+| a kill at, one cycle before and one cycle after the commit point | the peer accepts the RST | accepted in every case, the frame aborted with the kill one cycle before and committed otherwise | `make test` (`top/kill_commit_point_abort`, `top/kill_commit_point_retry_limit`, `top/rst_commit_point_boundary`) |
+| order room during a go-back | follows the ACKs | the order after an ACK that frees room is taken | `make test` (`top/order_room_during_go_back`, `unit/rtx/goback_room`) |
+| every byte delivered once and in order through a lossy peer | no loss, duplicate or reorder | 3 seeds, 4 to 7 sessions, with frames lost, duplicated and reordered, resends and window probes | `make test` (`top/peer_lossy_a` to `_c`) |
 | minimum-size frames received back to back | line rate | one frame every 10.5 cycles, none lost | `make test` (`top/rx_b2b`) |
 | idle beyond the gap between back-to-back transmitted frames | none | 0 lanes over 118 gaps | `make test` (`top/tx_b2b`) |
-| order packets taken, one session back to back | one beat a cycle | 1.000 at the ingress alone and at the top (495 beats in 495 cycles) | `make test` (`unit/host/ingress_rate`, `top/order_throughput_same_session`) |
-| order packets taken, sessions alternating | one beat a cycle | 1.000 at the top (1682 beats in 1682 cycles) | `make test` (`top/order_throughput_alternating`) |
+| order packets taken, one session back to back and sessions alternating | one beat a cycle | 1.000 at the ingress alone and at the top (495 beats in 495 cycles, 1682 in 1682) | `make test` (`unit/host/ingress_rate`, `top/order_throughput_*`) |
 | order packets taken while the session's bank is read for transmit | one beat a cycle | 1.000 | `make test` (`unit/rtx/read_load`) |
 | receive latency, last FCS byte to the parser | at most 3 cycles | 3 cycles | `make test` (`unit/mac`) |
-| one-line RTL faults caught | every enabled row killed, proved equivalent or waived with a reason | 35 of 36 rows run: 31 killed, 2 proved equivalent by eqy (18, 30), 2 waived (16, 22); the rows of `yl_spec_late` are left out (see known issues) | `make mutants` |
-| invariants 1 and 4 and the scheduler at two sessions | proved | invariant 1 and invariant 4 proved unbounded by k-induction, scheduler ownership and reservation proved unbounded by abc pdr, class and session waiting bounds proved to 34 cycles (2 min 26 s in all) | `make formal` |
-| clock, 425 MHz (2.353 ns) at the slow corner, whole design before placement | no negative slack | setup +82.0 ps (WC, `strat_field_i` to the fixup register), +1022.4 ps (BC); hold -18.9 ps on 80 endpoints (WC) and -10.0 ps on 208 (BC), input-to-flop paths before hold repair | `make synth` |
-| size | | 447,465 cells, 52,038 flip-flops, 45 memory macros, 108,830 um2 | `make synth` |
-| `yl_mac_tx` alone, routed | every net routed, no router DRC, no negative slack at WC and BC | 5,338 nets routed, 0 DRC; setup +1033.5 ps (WC), +1294.5 ps (BC); hold +25.9 ps (WC), +7.5 ps (BC) | `make pnr` |
-| `yl_mac_rx` alone, routed | as above | 5,363 nets routed, 0 DRC; setup +891.9 ps (WC), +1666.3 ps (BC); hold +38.2 ps (WC), +5.8 ps (BC) | `make pnr` |
-| `yl_spec_late` alone, routed | as above | not reached: with the port budget on `clk_io`, hold met at clock tree synthesis (915 endpoints at -77.2 ps repaired by 584 hold buffers, +0.025 ps left, setup +181.3 ps), detailed route not finished in this round | `make pnr` |
-| clock tree insertion delay of `yl_spec_late` against the SDC's 150 ps | | 189.9 to 229.1 ps (WC), 120.3 to 149.5 ps (BC) after clock tree synthesis | `make pnr` |
-| whole top at 2 sessions, routed | every net routed, no router DRC, no negative slack at WC and BC | not reached: 162,347 cells after synthesis, the run ended in macro placement | `make pnr_top` (`TOP_SESSIONS=2`) |
-| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_spec_late` +168.7 ps, `yl_rtx_records` +605.8 ps; `yl_rtx_timers` stopped at pin placement, the other units not placed (`doc/synthesis.rst`) | `make unit_place` |
-| synthesized top from an unknown state in Icarus | every control output known after reset | known in every cycle after reset; ID read and two `LOCAL_MAC_LO` writes read back | `make gate` |
-| routed `yl_mac_tx` in Icarus | one test passes | 8 frames of 8 to 1514 bytes with correct preamble, padding, FCS and /T/ | `make gate` |
-| one session through the synthesized top at 2 sessions (162,347 cells) in Icarus from an unknown state | one top-level test passes | open, a 40-byte order sent and acknowledged, an armed frame bound, committed and acknowledged, a second one cancelled on the wire; 5 frames out, all checked against the session model and by the pcap checks, every control output known after reset; the same bytes in the same cycles as the RTL | `make gate` (`gate_check.py session`) |
-| line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.1% of lines and 99.4% of branches over 177 tests, 21 of 21 cover points hit | `make coverage` |
+| unit and top-level tests | all pass | 188 passed, 0 failed, none listed as a known failure | `make test` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.1% of lines and 99.1% of branches over 188 tests, 21 of 21 cover points hit | `make coverage` |
+| invariants 1 and 4 and bounded scheduler blocking at two sessions | proved | invariants 1 and 4 unbounded by k-induction; scheduler ownership and reservation unbounded by abc pdr; every class bound and the per-session bounds, counted over consecutive eligible decisions, unbounded by k-induction at two and at three sessions, with the pure-ACK release free; 5 proofs, 53 s for the longest, run side by side | `make formal` |
+| one-line RTL faults caught | every enabled row killed, proved equivalent or waived with a reason | 71 of 75 rows run: 62 killed, 6 proved equivalent by eqy (18, 30, 42, 44, 57, 67), 2 waived (16, 22), 1 listed survivor (58, see known issues); rows 54, 55, 70 and 71 are not run (see known issues) | `make mutants` |
+| clock, 425 MHz (2.353 ns), whole design before placement | no negative slack | setup +83.6 ps (WC, `strat_field_i` to the fixup register), +1028.8 ps (BC); hold -18.9 ps on 80 endpoints (WC) and -10.0 ps on 208 (BC), input-to-flop paths before hold repair | `make synth` |
+| size at 32 sessions | | 467,161 cells, 53,674 flip-flops (34,282 with reset), 45 memory macros, 111,056 µm² | `make synth` |
+| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_rtx_records` +605.8 ps, `yl_spec_late` +140.8 ps; `yl_tcp_state` -216.9 ps (see known issues) | `make unit_place` |
+| `yl_mac_tx` and `yl_mac_rx` alone, routed (older RTL, port budget on the ideal clock) | every net routed, no router DRC, no negative slack at WC and BC | `yl_mac_tx`: 5,338 nets, 0 DRC, setup +1033.5 / +1294.5 ps, hold +25.9 / +7.5 ps (WC / BC); `yl_mac_rx`: 5,363 nets, 0 DRC, setup +891.9 / +1666.3 ps, hold +38.2 / +5.8 ps | `make pnr` |
+| `yl_spec_late` alone, routed | as above | not reached: hold met after clock tree synthesis with the port budget on `clk_io` (915 endpoints at -77.2 ps repaired by 584 hold buffers, setup +181.3 ps), detailed route stopped after its second pass with 807 violations left | `make pnr` |
+| whole top at 2 sessions, routed | as above | not reached: 162,347 cells after synthesis, stopped in macro placement | `make pnr_top` (`TOP_SESSIONS=2`) |
+| one session through the synthesized top at 2 sessions in Icarus from an unknown state | one top-level test passes | open, a 40-byte order sent and acknowledged, an armed frame bound, committed and acknowledged, a second one cancelled on the wire; 5 frames checked against the session model and by the pcap checks, every control output known after reset, the same bytes in the same cycles as the RTL | `make gate` (`gate_check.py session`) |
+| routed `yl_mac_tx` and the synthesized top at 32 sessions in Icarus (older RTL) | every control output known after reset, one test passes | known in every cycle after reset; 8 frames of 8 to 1514 bytes through `yl_mac_tx`; ID read and register writes read back on the top | `make gate` |
 
-The figures of `make synth`, the routed `yl_mac_tx` and `yl_mac_rx` and the
-first two gate-level rows are of the RTL as it was before the per-session
-window scale, the probe after a window refusal, the merged line writes and the
-pure-ACK release were added, and the routed units predate the virtual clock
-`clk_io` (`doc/synthesis.rst`). The unit placements, the `yl_spec_late`
-layout and the session test ran on commits ead7298 and 64e0580 of this
-release. Synthesis timed data pins only, before placement and without wire
-load. The deepest paths run from the send note and the compare stage into the
-per-session registers of `yl_tcp_state`.
+The unit placements ran on RTL of this release before its last changes, and
+`doc/synthesis.rst` names the commit of each. Synthesis times data pins only,
+before placement and without wire load.
 
 ## Known issues
 
 Each line is a failing case, a missed target or a feature not yet built.
 
 - `make pnr` does not pass. `yl_mac_tx` and `yl_mac_rx` route with 0 DRC
-  and no negative slack at WC and BC (older RTL and SDC). `yl_spec_late`
-  now meets hold at clock tree synthesis with the port budget on the
-  virtual clock `clk_io`, but its detailed route did not finish in this
-  round.
+  and no negative slack at WC and BC, but on older RTL and before the port
+  budget moved to the virtual clock `clk_io`. `yl_spec_late` meets hold after clock tree synthesis with the budget on `clk_io`, but its detailed route stopped after the second pass with 807 violations left, so it has no routed figure. No other unit is
+  routed at 32 sessions.
+- The whole top is not laid out at any session count. At 2 sessions it
+  synthesizes to 162,347 cells, about three times what routes in 24 GB here,
+  because the templates, the receive FIFO and the frame builder do not
+  shrink with the session count. The one `make pnr_top` run at 2 sessions
+  was stopped in macro placement after 26 minutes.
+- `yl_tcp_state` misses setup at WC after global placement at 32 sessions.
+  The better of two placements gives -216.9 ps (total -175,186 ps, on a
+  246 µm die with its pins one track apart), the first -739.3 ps. The paths
+  run from `rx_evt_valid_i`, `rx_hdr_i` and `tx_note_i` through the 32-way
+  session multiplexers and their select buffer trees into `inj_ctx_q`,
+  `check_q`, `ack_sent_q` and `avail_q`. The unit run gives these inputs the
+  470 ps input budget although they are register outputs of neighbouring
+  units. The unit has not been re-pipelined (`doc/synthesis.rst`).
+- At 32 sessions `yl_rtx_timers` stopped at pin placement (its config now
+  spaces the pins one track apart, not run again), and `yl_rtx_banks`,
+  `yl_spec_hdr`, `yl_spec_build`, `yl_spec_tpl`, `yl_spec_arm` and the four
+  units of `yl_host` have not been placed.
 - The SDC gives the clock tree 150 ps of insertion delay at both corners.
   The tree built for `yl_spec_late` has 190 to 229 ps at WC and 120 to
   150 ps at BC, so input-to-flop hold at WC is met with buffers that make up
-  the 40 to 79 ps, and at BC inputs get up to 30 ps of credit that a
+  the difference, and at BC inputs get up to 30 ps of credit that a
   neighbour on the same tree would not give.
-- The whole top is not laid out at any session count. At 2 sessions it is
-  162,347 cells after synthesis, about three times what routes in 24 GB,
-  because the templates, the receive FIFO and the frame builder do not
-  shrink with the session count. Its one `make pnr_top` run ended in macro
-  placement.
-- At 32 sessions only `yl_mac_tx`, `yl_mac_rx`, `yl_rx_parse`,
-  `yl_tx_sched`, `yl_rtx_records` and `yl_spec_late` have been placed, all
-  with positive WC setup slack. `yl_rtx_timers` stopped at pin placement (its config now
-  spaces the pins one track apart, not run), and `yl_tcp_state`,
-  `yl_rtx_banks`, `yl_spec_hdr`, `yl_spec_build`,
-  `yl_spec_tpl`, `yl_spec_arm` and the four units of `yl_host` have not been
-  placed. No unit but `yl_mac_tx` and `yl_mac_rx` is routed.
-- The session test runs on the synthesized reduced top, not a routed one,
-  and Icarus checks no assertion.
-- `yl_tcp_state` is placed at 32 sessions (`make unit_place
-  UNIT=yl_tcp_state`) but misses setup at WC after global placement by
-  216.9 ps (total -175,186.1 ps) on a 246 µm die, and by 739.3 ps on the
-  earlier 388 µm die. The compare stage, the injection context,
-  the session fields, `ack_sent_q` and `avail_q` all fail, mostly on the
-  32-way session multiplexers behind `rx_evt_valid_i` and `tx_note_i`, and
-  the unit has not been re-pipelined (`doc/synthesis.rst`).
-- Hold fails before placement by up to 18.9 ps (WC) and 10.0 ps (BC) on
-  input-to-flop paths, left to the layout flow's hold repair.
-- The waiting bounds of the scheduler are proved only to 34 cycles, which
-  covers the class bound of the control class. The data class and the
-  per-session bounds need more cycles than fit, and rest on the concurrent
-  assertions of `yl_toe` in simulation. The formal harness ties the pure-ACK
-  release of an armed session off, so that release is covered by simulation
-  only.
-- Mutant row 39 in `yl_spec_late` survives: its out-of-range loop write is
-  dropped by the language, and eqy on the Yosys model does not prove it, so
-  the rows of `yl_spec_late` are not in `make mutants`. Mutant 30 is proved
-  equivalent only under the state owner's guarantee for the two cycles after
-  an OPEN, and both timer proofs run at two sessions.
-- While a go-back retransmission of a session is on the wire, that session's
-  order room follows its oldest record, so orders can be dropped for room
-  although the records they wait on are acknowledged.
-- The random speculative test reaches some cases only once or twice a seed,
-  because the draw favours a case that is still unreached only after round
-  40, so a new seed may miss one.
+- Hold fails in `make synth`, before placement, by up to 18.9 ps (WC) and
+  10.0 ps (BC) on input-to-flop paths, left to the layout flow's hold repair.
+- The session test at gate level runs on the synthesized top at 2 sessions,
+  not on a routed one, and Icarus checks no assertion.
+- A session's new data has no waiting bound counted over every decision in
+  which it is eligible, because its own retransmissions outrank it (review
+  finding C-22). The proved bounds count consecutive eligible decisions.
+  They are proved with `AgeLimit` 2 (the RTL uses 4) and frames of at most
+  8 cycles, and the harness never reopens a killed session.
+- Mutant 58 (`yl_spec_build`, the word counter steps while no word is
+  valid) survives its test. It is thought equivalent because every frame
+  start reloads the counter, but its eqy proof has not closed. It is listed
+  in `dv/mutants/known_survivors.txt`.
+- Mutant rows 54, 55, 70 and 71 (`yl_rst_sync`, `yl_toe`) name the top
+  testbench, whose run is longer than the per-row limit of `make mutants`,
+  so they are not run there. Row 55 is proved equivalent by eqy. `yl_pkg`,
+  `yl_host` and the RAM wrappers have no row, because the operator list
+  changes no line of theirs or, for `yl_pkg`, no single testbench owns its
+  functions.
+- Mutant 67 is proved equivalent only with `frame_ack_o` held at zero
+  before the first frame start, because nothing samples it there.
+- Mutant 30 is proved equivalent only under the state owner's guarantee for
+  the two cycles after an OPEN, and both timer proofs run at two sessions.
+- The reclaim hold that lets order room follow the ACKs during a go-back
+  puts a 32:1 multiplexer and a 6-bit compare ahead of the reclaim pick.
+  That path has not been timed. Its hold on records the running walk has not
+  yet passed is not needed with the present timing.
+- The top model allows an ARM to be refused with `REFUSE_ROOM` for up to
+  4 cycles after a resend's frame has ended, while the interface gives 2,
+  so the random test would not see a refusal that comes too late by up to
+  2 cycles.
+- The kill tests at the commit point place the ABORT from its kill cycle of
+  write plus 5, measured on frames the ABORT cuts, and the frames it does
+  not cut rely on that figure.
+- The top assertion `a_inv1_spec_with_commit` still allows a speculative
+  send note without a commit in a CLOSED session, which a kill at the commit
+  point no longer needs.
+- `.ci/run` took 92.8 minutes on two cores of a loaded machine (load
+  average about 27) against a target of 60, on an earlier tree with fewer
+  tests and mutant rows. It has not been measured on two idle cores.
 - The pipeline Murphi model covers one session and leaves out the peer's
   FIN, more than one committed byte, the window update rule, duplicate ACKs
   and probes. The exchange model finishes only cut to one order and one peer
   segment, and checks deadlock freedom but not liveness (`doc/model.rst`).
 - A template write takes about 24 cycles before its response, because the
   stored sums are recomputed from the whole template.
-- The interface rules for a kill relative to `tick_i` and to a received
-  RST, for a COMMIT at the reservation lapse and for a CANCEL in a kill
-  cycle were derived from the RTL. Tests observe the kill at `n + 6` and
-  the abort of a frame whose commit point is at `c + 6`, but none places a
-  request exactly on the other boundaries these rules give.
