@@ -155,9 +155,11 @@ Recovery and removal of the unit's flops are then checked. The reduced top of
 Synthesis results
 -----------------
 
-The figures below are from one run of ``make synth`` on the committed RTL,
-with one core. The design has no wire load model before placement, so routed
-slack will be lower.
+The figures below are from one run of ``make synth`` on commit efcdd5b, with
+eight cores on a shared machine. That RTL has the narrowed unit views but not
+the restructured bind fixup sum of ``yl_spec_late`` or the shared window scale
+cap. The design has no wire load model before placement, so routed slack will
+be lower.
 
 .. list-table::
    :header-rows: 1
@@ -165,28 +167,28 @@ slack will be lower.
    * - Quantity
      - Value
    * - cells (including 45 macros)
-     - 447,465
+     - 467,161
    * - flip-flops
-     - 52,038 (32,726 with reset)
+     - 53,674 (34,282 with reset)
    * - memory macros
      - 33 ``fakeram_256x128``, 10 ``fakeregfile_128x64``, 2 ``fakeram7_64x256``
    * - area
-     - 108,830 µm²
+     - 111,056 µm²
    * - worst setup slack, WC / BC
-     - +82.0 ps / +1022.4 ps
+     - +83.6 ps / +1028.8 ps
    * - worst hold slack, WC
      - −18.9 ps (80 endpoints, total −1497.2 ps)
    * - worst hold slack, BC
      - −10.0 ps (208 endpoints, total −1040.3 ps)
    * - run time, peak memory
-     - 1 h 27 min for Yosys and ABC on a shared machine, 3.4 GB
+     - 1 h 2 min for Yosys and ABC, 3.1 GB
 
 Setup is met at both corners. The worst path runs from ``strat_field_i``
 through the bind's fixup sum into ``u_spec_tx.u_late.fix_q`` (38 cells),
 because the strategy input drives that logic in its arrival cycle. The next
-paths, 40 to 45 cells with +245 ps or more, end in ``check_q``, ``avail_q``
-and ``ack_sent_q`` of ``u_tcp_state`` and start in its own registers, in
-``u_rx_parse`` and in ``tx_note_o`` of ``u_tx_sched``.
+paths, 39 to 41 cells with +412 ps or more, end in ``check_q``, ``avail_q``
+and ``ack_sent_q`` of ``u_tcp_state`` and start in ``u_rx_parse`` and in
+``tx_note_o`` of ``u_tx_sched``.
 
 Hold fails before the clock tree is built, mostly where an input port drives a
 flop directly (``xgmii_rxd_i`` into ``u_mac_rx``, ``strat_op_i`` and
