@@ -56,6 +56,10 @@ Synthesis
    * - ``logs/asap7/yl_toe/base/1_2_yosys.log``
      - synthesis log
 
+The settings below are in ``syn/common.mk``, which ``syn/config.mk``, the
+unit config ``syn/unit/config.mk`` and the reduced-top config
+``syn/top/config.mk`` all include.
+
 .. list-table::
    :header-rows: 1
 
