@@ -170,8 +170,10 @@ Each line is a failing case, a missed target or a feature not yet built.
 
 - `make pnr` does not pass. `yl_mac_tx` and `yl_mac_rx` route with 0 DRC
   and no negative slack at WC and BC, but on older RTL and before the port
-  budget moved to the virtual clock `clk_io`. `yl_spec_late` meets hold after clock tree synthesis with the budget on `clk_io`, but its detailed route stopped after the second pass with 807 violations left, so it has no routed figure. No other unit is
-  routed at 32 sessions.
+  budget moved to the virtual clock `clk_io`. `yl_spec_late` meets hold
+  after clock tree synthesis with the budget on `clk_io`, but its detailed
+  route stopped after the second pass with 807 violations left, so it has
+  no routed figure. No other unit is routed at 32 sessions.
 - The whole top is not laid out at any session count. At 2 sessions it
   synthesizes to 162,347 cells, about three times what routes in 24 GB here,
   because the templates, the receive FIFO and the frame builder do not
