@@ -58,6 +58,7 @@ def run(row, timeout):
         shutil.copytree(ROOT / name, copy / name)
     problem = apply(row, copy)
     if problem:
+        shutil.rmtree(copy, ignore_errors=True)
         return row, problem, ""
     # Stop at the first failing test, which kills the mutant, and share compiled objects
     env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")))
@@ -67,9 +68,12 @@ def run(row, timeout):
             cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
             timeout=timeout, errors="replace", env=env)
     except subprocess.TimeoutExpired:
+        shutil.rmtree(copy, ignore_errors=True)
         return row, "wall-clock time-out (not a kill)", ""
     output = result.stdout
-    (copy / "mutant.log").write_text(output)
+    # Keep the log beside the copy and drop the copy, whose builds would fill the disk
+    (WORK / f"{copy.name}.log").write_text(output)
+    shutil.rmtree(copy, ignore_errors=True)
     if any(line.startswith("build ") and ": FAILED" in line for line in output.splitlines()):
         return row, "does not build", output
     if result.returncode == 1:

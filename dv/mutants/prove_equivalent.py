@@ -48,7 +48,9 @@ def prove(row, build, timeout, jobs=2):
         return "eqy not found"
     except subprocess.TimeoutExpired:
         return "time-out (not a proof)"
-    (folder / "eqy.log").write_text(result.stdout)
+    (build / f"{folder.name}.log").write_text(result.stdout)
+    # The log is kept; the proof's work folder is dropped to save disk
+    shutil.rmtree(folder, ignore_errors=True)
     if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
         return "equivalent"
     return "not proved"
