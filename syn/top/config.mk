@@ -6,8 +6,8 @@ export DESIGN_NAME = yl_toe
 export DESIGN_NICKNAME = yl_toe
 
 # Session count
-# Every per-session table and bank shrinks with the session count, and the rest of the
-# design (templates, receive FIFO, MACs) keeps its full size.
+# Every per-session table and bank shrinks with the session count. The bank writers, the
+# speculative path, the receive parser, the register file and the MACs keep their full size.
 TOP_SESSIONS ?= 2
 export VERILOG_TOP_PARAMS = NumSessions $(TOP_SESSIONS)
 
