@@ -211,7 +211,8 @@ Every frame is an IPv4 TCP segment built from the session's registers:
      - ISS
      - 0
      - options MSS (kind 2, the session's MSS), NOP, window scale (kind 3,
-       the global shift), data offset 7
+       the session's shift when its WSCALE_EN bit is set, otherwise the
+       global shift), data offset 7
    * - data (new, retransmitted or speculative)
      - ACK, PSH
      - first byte of the segment
