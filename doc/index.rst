@@ -48,7 +48,10 @@ wait for its ESTABLISHED event. Ordinary orders are then written as packets
 on the order stream, one packet a segment. For the lowest latency you write
 an order template ahead of time, ARM it on the strategy port, BIND the late
 fields and COMMIT when the trading decision is made. The pages below give the
-rules in that order.
+rules in that order. How the block is tested, and how each target is
+measured, is described in :doc:`verification`. The README at the top of the
+repository gives the make targets, the measured results and the known
+issues, which are listed there only.
 
 .. toctree::
    :maxdepth: 1
@@ -66,5 +69,3 @@ rules in that order.
    model
    synthesis
    design_review
-
-Known issues are listed once, in the README at the top of the repository.
