@@ -483,8 +483,9 @@ lanes. At the commit point ``spec_commit`` carries the session, the sequence,
 Verification
 ------------
 
-Three testbenches check these units. :doc:`verification` lists their tests
-and describes the proofs of ``yl_tx_sched``. ``dv/unit/spec`` runs ``yl_spec_tx`` alone at 32 sessions, with the
+Three testbenches check these units, each with its tests named in its
+``tests.list``. :doc:`verification` gives the tests that measure targets and
+the proofs of ``yl_tx_sched``. ``dv/unit/spec`` runs ``yl_spec_tx`` alone at 32 sessions, with the
 session state, the scheduler (a grant in the cycle after ``go``) and the MAC
 (late merge into the word in M1, abort and withdrawal, ``tx_end`` two cycles
 after the last word) played by the testbench. It rebuilds every frame from
