@@ -482,10 +482,10 @@ stale. It writes ``merged.dat`` (every test merged by
 reached, as file, line and point name) and ``annotated/`` (the sources
 annotated by ``verilator_coverage --annotate-points``) to ``build/sim``.
 
-You can report on some testbenches alone, for example after
-``python3 dv/run_tests.py unit/mac --coverage``, with
-``python3 scripts/coverage_report.py build/sim unit/mac``. The cover points
-are then missed, because only the top-level tests print them.
+You can report on some testbenches alone, for example with
+``python3 scripts/coverage_report.py build/sim unit/mac`` after
+``python3 dv/run_tests.py unit/mac --coverage``. The cover points are then
+missed, because only the top-level tests print them.
 
 Exclusions are listed in ``dv/coverage_exclusions.txt``, one a line, as
 ``file | source text | point | reason``. The source text must appear on
@@ -566,10 +566,9 @@ Scheduler
 ~~~~~~~~~
 
 The scheduler proofs use the wrapper ``dv/unit/tx/formal/tx_sched_formal.sv``
-with ``AgeLimit`` = 2, at two sessions and, for ``tx_sched_wait3``, at three.
-``AgeLimit`` is 2 instead of the RTL's 4, so that every case of the aging
-fits in a short induction window. It is the smallest value that the RTL
-accepts. The wrapper models the builder's prep slot, the MAC's start and
+at two sessions and, for ``tx_sched_wait3``, at three. ``AgeLimit`` is 2,
+the smallest value that the RTL accepts, instead of the RTL's 4, so that
+every case of the aging fits in a short induction window. The wrapper models the builder's prep slot, the MAC's start and
 end, the arm checks and the kill with ``assume`` statements. Each frame ends
 1 to 8 cycles after its ``tx_start``, its length chosen freely for every
 frame (``FrameLenW`` = 3), and the MAC may hold a start for any number of
