@@ -516,7 +516,7 @@ contracts and the 25GMII timing.
    =======================================  ====================  ==================================
    data request to ``tx_start``, idle port  11 cycles             ``unit/tx``
    ``tx_start`` to word 0                   same cycle            ``unit/tx``
-   preparation                              6 to 16 cycles        ``unit/tx``
+   preparation                              6 to 22 cycles        ``unit/tx`` random
    idle cycles beyond the gap, saturated    0                     ``unit/tx`` back_to_back
    longest class wait                       4 decisions           ``unit/tx`` aging
    OPEN to ``hdr_valid``, no build queued   12 cycles             ``unit/tx``
