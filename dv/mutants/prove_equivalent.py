@@ -47,6 +47,7 @@ def prove(row, build, timeout, jobs=2):
     except FileNotFoundError:
         return "eqy not found"
     except subprocess.TimeoutExpired:
+        shutil.rmtree(folder, ignore_errors=True)
         return "time-out (not a proof)"
     (build / f"{folder.name}.log").write_text(result.stdout)
     # The log is kept; the proof's work folder is dropped to save disk
