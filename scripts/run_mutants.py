@@ -88,7 +88,8 @@ def prove(row, timeout):
         [sys.executable, "dv/mutants/prove_equivalent.py", row["id"], "--build-dir",
          str(WORK / "eqy"), "--timeout", str(timeout)],
         cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace")
-    lines = [line for line in result.stdout.splitlines() if line.strip()]
+    # Report the proof's own outcome line, which names a time-out
+    lines = [line for line in result.stdout.splitlines() if line.startswith(f"mutant {row['id']} ")]
     return result.returncode == 0, lines[-1] if lines else f"exit {result.returncode}"
 
 
