@@ -44,6 +44,15 @@ module yl_rtx_timers
   localparam logic [2:0] WalkCheck = 3'd3;
   localparam logic [2:0] WalkOffer = 3'd4;
 
+  // Timer steps
+  localparam logic [2:0] StepStop = 3'd0;
+  localparam logic [2:0] StepWaitStart = 3'd1;
+  localparam logic [2:0] StepWait = 3'd2;
+  localparam logic [2:0] StepRestart = 3'd3;
+  localparam logic [2:0] StepStart = 3'd4;
+  localparam logic [2:0] StepRun = 3'd5;
+  localparam logic [2:0] StepProbe = 3'd6;
+
   // Event reason bits
   localparam int unsigned ReasonTimeout = 0;
   localparam int unsigned ReasonFast = 1;
@@ -178,10 +187,26 @@ module yl_rtx_timers
                      ((unsent_valid_i[s] && ({16'd0, unsent_len_i[s]} > status_i[s].snd_wnd)) ||
                       wnd_refused_i[s]);
 
-    // Flag the branch below that starts the retransmission timer
-    assign start[s] = !open_hit[s] && !(in_wait && (!in_wait_q[s] || wait_hit[s])) &&
-                      !wait_q[s] && !ack_hit[s] && outstanding && !limit_q[s] &&
-                      (!run_q[s] || probe_q[s]);
+    // Pick the timer step, highest priority first
+    logic [2:0] step;
+
+    always_comb begin
+      if (in_wait && (!in_wait_q[s] || wait_hit[s])) begin
+        step = StepWaitStart;
+      end else if (wait_q[s]) begin
+        step = StepWait;
+      end else if (ack_hit[s]) begin
+        step = StepRestart;
+      end else if (outstanding && !limit_q[s]) begin
+        step = (!run_q[s] || probe_q[s]) ? StepStart : StepRun;
+      end else if (starved && !limit_q[s]) begin
+        step = StepProbe;
+      end else begin
+        step = StepStop;
+      end
+    end
+
+    assign start[s] = !open_hit[s] && (step == StepStart);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -206,66 +231,81 @@ module yl_rtx_timers
       end else begin
         in_wait_q[s] <= in_wait;
 
-        // Start TIME_WAIT on entry or a repeated FIN
-        if (in_wait && (!in_wait_q[s] || wait_hit[s])) begin
-          run_q[s]   <= 1'b1;
-          wait_q[s]  <= 1'b1;
-          probe_q[s] <= 1'b0;
-          count_q[s] <= cfg_i.time_wait;
-        end else if (wait_q[s]) begin
-          if (expire[s] || !in_wait) begin
-            run_q[s]  <= 1'b0;
-            wait_q[s] <= 1'b0;
-          end else if (tick_i) begin
-            count_q[s] <= count_q[s] - 1'b1;
+        unique case (step)
+          // Start TIME_WAIT on entry or a repeated FIN
+          StepWaitStart: begin
+            run_q[s]   <= 1'b1;
+            wait_q[s]  <= 1'b1;
+            probe_q[s] <= 1'b0;
+            count_q[s] <= cfg_i.time_wait;
+          end
+
+          // Count down TIME_WAIT
+          StepWait: begin
+            if (expire[s] || !in_wait) begin
+              run_q[s]  <= 1'b0;
+              wait_q[s] <= 1'b0;
+            end else if (tick_i) begin
+              count_q[s] <= count_q[s] - 1'b1;
+            end
           end
 
           // Restart on an ACK that moves snd_una
-        end else if (ack_hit[s]) begin
-          run_q[s]     <= !limit_q[s];
-          probe_q[s]   <= 1'b0;
-          count_q[s]   <= cfg_i.rto_init;
-          rto_q[s]     <= cfg_i.rto_init;
-          backoff_q[s] <= '0;
-        end else if (outstanding && !limit_q[s]) begin
-          probe_q[s]     <= 1'b0;
-          probe_rto_q[s] <= cfg_i.rto_init;
-          if (!run_q[s] || probe_q[s]) begin
-            run_q[s]   <= 1'b1;
-            rto_q[s]   <= start_rto;
-            count_q[s] <= start_rto;
+          StepRestart: begin
+            run_q[s]     <= !limit_q[s];
+            probe_q[s]   <= 1'b0;
+            count_q[s]   <= cfg_i.rto_init;
+            rto_q[s]     <= cfg_i.rto_init;
+            backoff_q[s] <= '0;
+          end
 
-            // Back off, or give up at the retry limit
-          end else if (expire[s]) begin
-            if (backoff_q[s] == cfg_i.retry_limit) begin
-              run_q[s]   <= 1'b0;
-              limit_q[s] <= 1'b1;
-            end else begin
-              backoff_q[s] <= backoff_q[s] + 1'b1;
-              rto_q[s]     <= double_rto(rto_q[s], cfg_i.rto_max);
-              count_q[s]   <= double_rto(rto_q[s], cfg_i.rto_max);
+          // Start on outstanding data
+          StepStart: begin
+            run_q[s]       <= 1'b1;
+            probe_q[s]     <= 1'b0;
+            rto_q[s]       <= start_rto;
+            count_q[s]     <= start_rto;
+            probe_rto_q[s] <= cfg_i.rto_init;
+          end
+
+          // Back off, or give up at the retry limit
+          StepRun: begin
+            probe_rto_q[s] <= cfg_i.rto_init;
+            if (expire[s]) begin
+              if (backoff_q[s] == cfg_i.retry_limit) begin
+                run_q[s]   <= 1'b0;
+                limit_q[s] <= 1'b1;
+              end else begin
+                backoff_q[s] <= backoff_q[s] + 1'b1;
+                rto_q[s]     <= double_rto(rto_q[s], cfg_i.rto_max);
+                count_q[s]   <= double_rto(rto_q[s], cfg_i.rto_max);
+              end
+            end else if (tick_i) begin
+              count_q[s] <= count_q[s] - 1'b1;
             end
-          end else if (tick_i) begin
-            count_q[s] <= count_q[s] - 1'b1;
           end
 
           // Probe a window that cannot take the next segment
-        end else if (starved && !limit_q[s]) begin
-          if (!run_q[s] || !probe_q[s]) begin
-            run_q[s]   <= 1'b1;
-            probe_q[s] <= 1'b1;
-            count_q[s] <= probe_rto_q[s];
-          end else if (expire[s]) begin
-            probe_rto_q[s] <= double_rto(probe_rto_q[s], cfg_i.rto_max);
-            count_q[s]     <= double_rto(probe_rto_q[s], cfg_i.rto_max);
-          end else if (tick_i) begin
-            count_q[s] <= count_q[s] - 1'b1;
+          StepProbe: begin
+            if (!run_q[s] || !probe_q[s]) begin
+              run_q[s]   <= 1'b1;
+              probe_q[s] <= 1'b1;
+              count_q[s] <= probe_rto_q[s];
+            end else if (expire[s]) begin
+              probe_rto_q[s] <= double_rto(probe_rto_q[s], cfg_i.rto_max);
+              count_q[s]     <= double_rto(probe_rto_q[s], cfg_i.rto_max);
+            end else if (tick_i) begin
+              count_q[s] <= count_q[s] - 1'b1;
+            end
           end
-        end else begin
-          run_q[s]       <= 1'b0;
-          probe_q[s]     <= 1'b0;
-          probe_rto_q[s] <= cfg_i.rto_init;
-        end
+
+          // Stop with nothing to time
+          default: begin
+            run_q[s]       <= 1'b0;
+            probe_q[s]     <= 1'b0;
+            probe_rto_q[s] <= cfg_i.rto_init;
+          end
+        endcase
       end
     end
 
@@ -273,14 +313,10 @@ module yl_rtx_timers
     logic rto_fire;
     logic limit_fire;
     logic probe_fire;
-    logic rto_due;
 
-    assign rto_due = expire[s] && !wait_q[s] && !(in_wait && !in_wait_q[s]) && !ack_hit[s] &&
-                     !limit_q[s];
-    assign rto_fire = rto_due && outstanding && !probe_q[s] && (backoff_q[s] != cfg_i.retry_limit);
-    assign limit_fire = rto_due && outstanding && !probe_q[s] &&
-                        (backoff_q[s] == cfg_i.retry_limit);
-    assign probe_fire = rto_due && !outstanding && starved && probe_q[s];
+    assign rto_fire   = expire[s] && (step == StepRun) && (backoff_q[s] != cfg_i.retry_limit);
+    assign limit_fire = expire[s] && (step == StepRun) && (backoff_q[s] == cfg_i.retry_limit);
+    assign probe_fire = expire[s] && (step == StepProbe) && probe_q[s];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

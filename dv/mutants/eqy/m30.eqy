@@ -1,5 +1,5 @@
 # Mutant 30: an OPEN sets wait_q, so the cycle after it takes the TIME_WAIT
-# branch and leaves probe_rto_q loaded from the rto_init of the OPEN cycle.
+# step and leaves probe_rto_q loaded from the rto_init of the OPEN cycle.
 # The next cycle reloads it, and the two agree while the opened session is
 # closed or in SYN_SENT with nothing outstanding and no ACK, which the state
 # owner guarantees for the two cycles after an OPEN. yl_rtx_timers_open_env
@@ -26,6 +26,7 @@ gold-nomatch *run_q
 gold-nomatch *wait_q
 gold-nomatch *probe_q
 gold-nomatch *probe_rto_q
+gold-nomatch *step
 gold-nomatch *env_*
 
 [collect *]
