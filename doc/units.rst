@@ -86,7 +86,7 @@ unit's ports. The split is wiring and adds no cycle.
      - 21
      - yl_spec_tx
    * - ``hdr_cfg_t``
-     - next-hop MAC, VLAN tag and enable, the 4-tuple
+     - next-hop MAC, VLAN tag and enable, and the 4-tuple as a ``tuple_cfg_t``
      - 161
      - yl_spec_tx (for yl_spec_hdr)
    * - ``tuple_cfg_t``

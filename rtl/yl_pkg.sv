@@ -108,15 +108,15 @@ package yl_pkg;
 
   // One event raised by a unit
   typedef struct packed {
-    logic      valid;
-    session_t  session;
-    evt_code_e code;
+    logic       valid;
+    session_t   session;
+    evt_code_e  code;
     logic [7:0] reason;
   } evt_t;
 
   // Event stream beat, reason bits are the OR of every merged event
   typedef struct packed {
-    session_t  session;
+    session_t session;
     evt_code_e code;
     logic [7:0] reason;
     logic [EVT_COUNT_W-1:0] count;
@@ -131,11 +131,11 @@ package yl_pkg;
   } strat_op_e;
 
   typedef struct packed {
-    strat_op_e              op;
-    session_t               session;
-    template_t              template_id;
-    logic [FIELD_W-1:0]     field;
-    logic [63:0]            value;
+    strat_op_e          op;
+    session_t           session;
+    template_t          template_id;
+    logic [FIELD_W-1:0] field;
+    logic [63:0]        value;
   } strat_req_t;
 
   // Refusal reasons, also the ARM_REFUSED event reason
@@ -229,21 +229,18 @@ package yl_pkg;
   } build_cfg_t;
 
   typedef struct packed {
-    logic [47:0] remote_mac;
-    logic        vlan_en;
-    logic [15:0] vlan_tci;
-    logic [31:0] local_ip;
-    logic [31:0] remote_ip;
-    logic [15:0] local_port;
-    logic [15:0] remote_port;
-  } hdr_cfg_t;
-
-  typedef struct packed {
     logic [31:0] local_ip;
     logic [31:0] remote_ip;
     logic [15:0] local_port;
     logic [15:0] remote_port;
   } tuple_cfg_t;
+
+  typedef struct packed {
+    logic [47:0] remote_mac;
+    logic        vlan_en;
+    logic [15:0] vlan_tci;
+    tuple_cfg_t  tuple;
+  } hdr_cfg_t;
 
   // Limit a window scale shift to MAX_WSCALE
   function automatic logic [3:0] wscale_cap(logic [3:0] shift);
@@ -335,11 +332,8 @@ package yl_pkg;
     return view;
   endfunction
 
-  function automatic hdr_cfg_t hdr_cfg_view(sess_cfg_t cfg);
-    hdr_cfg_t view;
-    view.remote_mac  = cfg.remote_mac;
-    view.vlan_en     = cfg.vlan_en;
-    view.vlan_tci    = cfg.vlan_tci;
+  function automatic tuple_cfg_t tuple_cfg_view(sess_cfg_t cfg);
+    tuple_cfg_t view;
     view.local_ip    = cfg.local_ip;
     view.remote_ip   = cfg.remote_ip;
     view.local_port  = cfg.local_port;
@@ -347,12 +341,12 @@ package yl_pkg;
     return view;
   endfunction
 
-  function automatic tuple_cfg_t tuple_cfg_view(sess_cfg_t cfg);
-    tuple_cfg_t view;
-    view.local_ip    = cfg.local_ip;
-    view.remote_ip   = cfg.remote_ip;
-    view.local_port  = cfg.local_port;
-    view.remote_port = cfg.remote_port;
+  function automatic hdr_cfg_t hdr_cfg_view(sess_cfg_t cfg);
+    hdr_cfg_t view;
+    view.remote_mac = cfg.remote_mac;
+    view.vlan_en    = cfg.vlan_en;
+    view.vlan_tci   = cfg.vlan_tci;
+    view.tuple      = tuple_cfg_view(cfg);
     return view;
   endfunction
 
@@ -429,12 +423,12 @@ package yl_pkg;
 
   // 16-bit halves of the receive 4-tuple, compared as their words arrive
   typedef enum logic [2:0] {
-    HALF_SRC_IP_HI  = 3'd0,
-    HALF_SRC_IP_LO  = 3'd1,
-    HALF_DST_IP_HI  = 3'd2,
-    HALF_DST_IP_LO  = 3'd3,
-    HALF_SRC_PORT   = 3'd4,
-    HALF_DST_PORT   = 3'd5
+    HALF_SRC_IP_HI = 3'd0,
+    HALF_SRC_IP_LO = 3'd1,
+    HALF_DST_IP_HI = 3'd2,
+    HALF_DST_IP_LO = 3'd3,
+    HALF_SRC_PORT  = 3'd4,
+    HALF_DST_PORT  = 3'd5
   } tuple_half_e;
 
   localparam int unsigned NUM_TUPLE_HALVES = 6;

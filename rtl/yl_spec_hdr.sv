@@ -46,17 +46,19 @@ module yl_spec_hdr
   endfunction
 
   // Lay out the static header bytes
-  function automatic logic [2*RowW-1:0] frame_image(hdr_cfg_t sess, logic [47:0] local_mac,
+  function automatic logic [2*RowW-1:0] frame_image(hdr_cfg_t hdr, logic [47:0] local_mac,
                                                     logic [7:0] ttl);
     logic        [2*RowW-1:0] image;
     int unsigned              ip_base;
+    tuple_cfg_t               sess;
+    sess    = hdr.tuple;
     image   = '0;
-    image   = put_bytes(image, 0, 6, sess.remote_mac);
+    image   = put_bytes(image, 0, 6, hdr.remote_mac);
     image   = put_bytes(image, 6, 6, local_mac);
     ip_base = 14;
-    if (sess.vlan_en) begin
+    if (hdr.vlan_en) begin
       image   = put_bytes(image, 12, 2, 48'(ETHERTYPE_VLAN));
-      image   = put_bytes(image, 14, 2, 48'(sess.vlan_tci));
+      image   = put_bytes(image, 14, 2, 48'(hdr.vlan_tci));
       ip_base = 18;
     end
     image = put_bytes(image, ip_base - 2, 2, 48'(ETHERTYPE_IPV4));
@@ -112,31 +114,31 @@ module yl_spec_hdr
     unique case (step_q)
       3'd0: begin
         ip_term  = 16'h4500;
-        tcp_term = sess_q.local_ip[31:16];
+        tcp_term = sess_q.tuple.local_ip[31:16];
       end
       3'd1: begin
         ip_term  = 16'h4000;
-        tcp_term = sess_q.local_ip[15:0];
+        tcp_term = sess_q.tuple.local_ip[15:0];
       end
       3'd2: begin
         ip_term  = {ttl_q, IP_PROTO_TCP};
-        tcp_term = sess_q.remote_ip[31:16];
+        tcp_term = sess_q.tuple.remote_ip[31:16];
       end
       3'd3: begin
-        ip_term  = sess_q.local_ip[31:16];
-        tcp_term = sess_q.remote_ip[15:0];
+        ip_term  = sess_q.tuple.local_ip[31:16];
+        tcp_term = sess_q.tuple.remote_ip[15:0];
       end
       3'd4: begin
-        ip_term  = sess_q.local_ip[15:0];
+        ip_term  = sess_q.tuple.local_ip[15:0];
         tcp_term = {8'd0, IP_PROTO_TCP};
       end
       3'd5: begin
-        ip_term  = sess_q.remote_ip[31:16];
-        tcp_term = sess_q.local_port;
+        ip_term  = sess_q.tuple.remote_ip[31:16];
+        tcp_term = sess_q.tuple.local_port;
       end
       3'd6: begin
-        ip_term  = sess_q.remote_ip[15:0];
-        tcp_term = sess_q.remote_port;
+        ip_term  = sess_q.tuple.remote_ip[15:0];
+        tcp_term = sess_q.tuple.remote_port;
       end
       default: begin
         ip_term  = '0;
