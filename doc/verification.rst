@@ -1380,8 +1380,9 @@ a decision in a kill cycle.
      - ``snd_nxt`` moves only on a send note, and passes the commit tail by
        the FIN at most
    * - ``a_inv1_data_within_tail``, ``a_inv1_spec_with_commit``
-     - a data note ends within the commit tail, and a speculative note comes
-       with its commit
+     - a data note ends within the commit tail, and a speculative note that
+       is not aborted comes in the cycle of its session's commit, with the
+       same sequence number
    * - ``a_inv2_bank_not_overrun``, ``a_inv2_unacked_held``
      - in a synchronized session the bank is never overrun, and ``snd_una``
        lies in the part of the bank not yet freed (``bank_free`` counts from the

@@ -660,8 +660,8 @@ module yl_toe
     `YL_ASSERT(a_inv1_data_within_tail,
                note_data |-> seq_le(seq_t'(tx_note.seq + seq_t'(tx_note.len)), tail), clk_i, rst_n)
     `YL_ASSERT(a_inv1_spec_with_commit,
-               note_spec |-> spec_commit.valid && spec_commit.seq == tx_note.seq ||
-                   state == TCP_CLOSED,
+               note_spec |-> spec_commit.valid && spec_commit.session == session_t'(s) &&
+                   spec_commit.seq == tx_note.seq,
                clk_i, rst_n)
 
     `YL_ASSERT(a_inv1_tail_by_length, commit_hit_q |-> tail == tail_q + seq_t'(commit_len_q), clk_i,

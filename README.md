@@ -230,9 +230,6 @@ Each line is a failing case, a missed target or a feature not yet built.
 - The kill tests at the commit point place the ABORT from its kill cycle of
   write plus 5, measured on frames the ABORT cuts, and the frames it does
   not cut rely on that figure.
-- The top assertion `a_inv1_spec_with_commit` still allows a speculative
-  send note without a commit in a CLOSED session, which a kill at the commit
-  point no longer needs.
 - `.ci/run` took 92.8 minutes on two cores of a loaded machine (load
   average about 27) against a target of 60, on an earlier tree with fewer
   tests and mutant rows. It has not been measured on two idle cores.
