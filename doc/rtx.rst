@@ -203,6 +203,11 @@ while the go-back is on the wire. It holds a session's head in two cases only:
   session handed out holds every record of the session until its note,
   because the walk that knew its record has moved on.
 
+The hold acts in the cycle of the pick, so its path runs from the walk
+registers of ``yl_rtx_timers`` through the head multiplexer and the index
+compare into the pick of ``yl_rtx_records``. Its timing is given in
+Synthesis and layout, Reclaim hold path.
+
 OPEN
 ~~~~
 

@@ -359,7 +359,7 @@ No other unit was routed at 32 sessions in this round. The units below about
        with the present SDC
    * - ``yl_rtx_timers``
      - 36,036
-     - pin placement (see `Unit placement`_)
+     - global placement, WC setup +27.6 ps
    * - ``yl_rtx_records``
      - 38,528
      - global placement, WC setup +605.8 ps
@@ -556,9 +556,9 @@ same in both.
      - 2,352
      - 0
      - 4,228
-     - not placed, see below
-     - 64e0580
-     - 17 min, 0.5 GB
+     - +27.6 ps
+     - 4d698ec
+     - 39 min, 0.9 GB
      - ``make unit_place UNIT=yl_rtx_timers``
 
 Every unit placed meets setup at WC after global placement. The worst path
@@ -566,16 +566,18 @@ of each starts at an input that drives logic in its arrival cycle:
 ``rx_word_i`` into ``rx_evt_o`` of ``yl_rx_parse`` (+261.4 ps), ``kill_i``
 through to the output ``rtx_req_pop_o`` of ``yl_tx_sched`` (+249.2 ps, with
 +399.0 ps for the worst path into a flop, ``spec_i`` to ``answer_seq_q``),
-``bind_field_i`` into ``fix_q`` of ``yl_spec_late`` (+168.7 ps), and
-``ord_commit_i`` into ``bank_free_o`` of ``yl_rtx_records`` (+605.8 ps). The
-figure of ``yl_spec_late`` is read from the global placement of its ``make pnr`` run,
-which uses the same config.
+``bind_field_i`` into ``fix_q`` of ``yl_spec_late`` (+168.7 ps),
+``ord_commit_i`` into ``bank_free_o`` of ``yl_rtx_records`` (+605.8 ps), and
+``status_i`` through the timer step into ``count_q`` of ``yl_rtx_timers``
+(+27.6 ps). The figure of ``yl_spec_late`` is read from the global placement
+of its ``make pnr`` run, which uses the same config.
 
-``yl_rtx_timers`` stopped at pin placement, because its 4,656 pins exceed the
-4,304 slots of a 40 % die at the default pin spacing. The config now places
-its pins one track apart, which has not been run. The other units have not
-been placed with this config at 32 sessions: ``yl_tcp_state``,
-``yl_rtx_banks``, the units of ``yl_spec_tx`` other than
+``yl_rtx_timers`` has 4,656 pins, more than the 4,304 slots of a 40 % die at
+the default pin spacing, so its config places them one track apart. Its
+placement read the RTL from before the timer step was decoded once per
+session, and the present RTL may synthesize to a different netlist. The other
+units have not been placed with this config at 32 sessions:
+``yl_tcp_state``, ``yl_rtx_banks``, the units of ``yl_spec_tx`` other than
 ``yl_spec_late`` (``yl_spec_hdr``, ``yl_spec_build``, ``yl_spec_tpl``,
 ``yl_spec_arm``) and the units of ``yl_host`` (``yl_host_regs``,
 ``yl_host_ingress``, ``yl_host_egress``, ``yl_host_events``).
@@ -631,3 +633,48 @@ of it are the buffer tree that carries that selection to the 32-way context
 multiplexer. The paths into ``ack_sent_q`` and ``avail_q`` start at
 ``tx_note_i`` and read the noted session's registers through the same kind of
 multiplexer before a 32-bit compare or a four-operand sum.
+
+Reclaim hold path
+~~~~~~~~~~~~~~~~~
+
+The reclaim hold crosses two units. ``yl_rtx_timers`` selects the head index
+of the walked session with a 32:1 multiplexer, compares its distance from the
+walk index and drives ``reclaim_hold_o``. ``yl_rtx_records`` applies it as
+``hold_i`` ahead of the round-robin reclaim pick into ``pop_q`` in the same
+cycle. No unit placement times the path whole, so each half was read from
+its placed database with ``report_checks -from`` and ``-to``, and the halves
+were added with the two 470.6 ps port budgets taken out. The table gives WC
+setup slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack
+     - Measured by
+   * - ``walk_session_q`` to ``pop_q``, whole design, before placement
+     - +476.5 ps
+     - ``make synth`` on commit efcdd5b
+   * - ``head_i`` to ``reclaim_hold_o``
+     - +567.4 ps
+     - ``make unit_place UNIT=yl_rtx_timers`` on commit 4d698ec
+   * - ``walk_session_q`` to ``reclaim_hold_o``
+     - +665.7 ps
+     - the same placement
+   * - ``head_q`` to ``head_o``
+     - +1569.8 ps
+     - ``make unit_place UNIT=yl_rtx_records`` on commit 64e0580
+   * - ``hold_i`` to ``pop_q``
+     - +831.5 ps
+     - the same placement
+   * - ``walk_session_q`` to ``pop_q``, sum of the placed halves
+     - +85.4 ps
+     - the two placements
+   * - ``head_q`` to ``pop_q``, sum of the placed halves
+     - +145.1 ps
+     - the two placements
+
+The sums leave out the wire between the two units and add the worst bit of
+each half, which need not be one path. The path is not the worst of either
+placement. Only a layout of ``yl_rtx`` as a whole, which has not been run,
+times it with that wire.

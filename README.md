@@ -153,7 +153,7 @@ issues).
 | one-line RTL faults caught | every enabled row killed, proved equivalent or waived with a reason | 71 of 75 rows run: 62 killed, 6 proved equivalent by eqy (18, 30, 42, 44, 57, 67), 2 waived (16, 22), 1 listed survivor (58, see known issues); rows 54, 55, 70 and 71 are not run (see known issues) | `make mutants` |
 | clock, 425 MHz (2.353 ns), whole design before placement | no negative slack | setup +83.6 ps (WC, `strat_field_i` to the fixup register), +1028.8 ps (BC); hold -18.9 ps on 80 endpoints (WC) and -10.0 ps on 208 (BC), input-to-flop paths before hold repair | `make synth` |
 | size at 32 sessions | | 467,161 cells, 53,674 flip-flops (34,282 with reset), 45 memory macros, 111,056 µm² | `make synth` |
-| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_rtx_records` +605.8 ps, `yl_spec_late` +140.8 ps; `yl_tcp_state` -216.9 ps (see known issues) | `make unit_place` |
+| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_rtx_records` +605.8 ps, `yl_rtx_timers` +27.6 ps, `yl_spec_late` +140.8 ps; `yl_tcp_state` -216.9 ps (see known issues) | `make unit_place` |
 | `yl_mac_tx` and `yl_mac_rx` alone, routed (older RTL, port budget on the ideal clock) | every net routed, no router DRC, no negative slack at WC and BC | `yl_mac_tx`: 5,338 nets, 0 DRC, setup +1033.5 / +1294.5 ps, hold +25.9 / +7.5 ps (WC / BC); `yl_mac_rx`: 5,363 nets, 0 DRC, setup +891.9 / +1666.3 ps, hold +38.2 / +5.8 ps | `make pnr` |
 | `yl_spec_late` alone, routed | as above | not reached: hold met after clock tree synthesis with the port budget on `clk_io` (915 endpoints at -77.2 ps repaired by 584 hold buffers, setup +181.3 ps), detailed route stopped after its second pass with 807 violations left | `make pnr` |
 | whole top at 2 sessions, routed | as above | not reached: 162,347 cells after synthesis, stopped in macro placement | `make pnr_top` (`TOP_SESSIONS=2`) |
@@ -187,10 +187,9 @@ Each line is a failing case, a missed target or a feature not yet built.
   `check_q`, `ack_sent_q` and `avail_q`. The unit run gives these inputs the
   470 ps input budget although they are register outputs of neighbouring
   units. The unit has not been re-pipelined (`doc/synthesis.rst`).
-- At 32 sessions `yl_rtx_timers` stopped at pin placement (its config now
-  spaces the pins one track apart, not run again), and `yl_rtx_banks`,
-  `yl_spec_hdr`, `yl_spec_build`, `yl_spec_tpl`, `yl_spec_arm` and the four
-  units of `yl_host` have not been placed.
+- At 32 sessions `yl_rtx_banks`, `yl_spec_hdr`, `yl_spec_build`,
+  `yl_spec_tpl`, `yl_spec_arm` and the four units of `yl_host` have not been
+  placed.
 - The SDC gives the clock tree 150 ps of insertion delay at both corners.
   The tree built for `yl_spec_late` has 190 to 229 ps at WC and 120 to
   150 ps at BC, so input-to-flop hold at WC is met with buffers that make up
@@ -220,9 +219,12 @@ Each line is a failing case, a missed target or a feature not yet built.
 - Mutant 30 is proved equivalent only under the state owner's guarantee for
   the two cycles after an OPEN, and both timer proofs run at two sessions.
 - The reclaim hold that lets order room follow the ACKs during a go-back
-  puts a 32:1 multiplexer and a 6-bit compare ahead of the reclaim pick.
-  That path has not been timed. Its hold on records the running walk has not
-  yet passed is not needed with the present timing.
+  puts a 32:1 multiplexer and a 6-bit compare ahead of the reclaim pick,
+  across `yl_rtx_timers` and `yl_rtx_records`. No layout times that path
+  whole. The two placed halves add up to +85.4 ps at WC without the wire
+  between the units (Synthesis and layout, Reclaim hold path). Its hold on
+  records the running walk has not yet passed is not needed with the
+  present timing.
 - The top model allows an ARM to be refused with `REFUSE_ROOM` for up to
   4 cycles after a resend's frame has ended, while the interface gives 2,
   so the random test would not see a refusal that comes too late by up to
