@@ -692,9 +692,11 @@ cover its grants. The ``a_inv1_*`` assertions state invariant 1 as the
 proof does. The commit tail moves only on a commit, by its length, or on an
 OPEN, which loads ISS + 1 into it and the ISS into ``snd_nxt``. ``snd_nxt``
 moves only on a send note and passes the commit tail by the FIN at most. A
-data note ends within the commit tail, and a speculative note comes with its
-commit. ``a_inv4_una_within_nxt`` and ``a_inv4_beyond_refused`` state
+data note ends within the commit tail, and a speculative note that is not
+aborted comes in the cycle of its session's commit, with the same sequence
+number. ``a_inv4_una_within_nxt`` and ``a_inv4_beyond_refused`` state
 invariant 4.
+
 Invariant 2 has no proof. ``a_inv2_bank_not_overrun`` and
 ``a_inv2_unacked_held`` check that in a synchronized session the bank is
 never overrun and that ``snd_una`` lies in the part of the bank not yet
