@@ -7,6 +7,7 @@ import csv
 import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -28,6 +29,21 @@ def read_list(path):
                 key, _, reason = line.partition(" ")
                 entries[key] = reason.strip()
     return entries
+
+
+def run_group(command, cwd, timeout, env=None):
+    """Run a command in its own process group and kill the whole group on a time-out."""
+    # Kill the group, because a tool's own children outlive a plain kill and hold cores
+    with subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                          stderr=subprocess.STDOUT, text=True, errors="replace",
+                          start_new_session=True) as process:
+        try:
+            output, _ = process.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+            raise
+    return subprocess.CompletedProcess(command, process.returncode, output)
 
 
 def apply(row, copy):
@@ -63,10 +79,9 @@ def run(row, timeout):
     # Stop at the first failing test, which kills the mutant, and share compiled objects
     env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")))
     try:
-        result = subprocess.run(
+        result = run_group(
             [sys.executable, "dv/run_tests.py", row["test"], "--jobs", "2", "--stop-on-failure"],
-            cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-            timeout=timeout, errors="replace", env=env)
+            cwd=copy, timeout=timeout, env=env)
     except subprocess.TimeoutExpired:
         shutil.rmtree(copy, ignore_errors=True)
         return row, "wall-clock time-out (not a kill)", ""
@@ -99,7 +114,9 @@ def main():
     parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="mutants run at once, each on two test jobs")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds for one row's tests")
+    parser.add_argument("--proof-timeout", type=int, default=2400,
+                        help="seconds for one eqy proof, which can share two cores with test rows")
     options = parser.parse_args()
 
     if not TABLE.exists():
@@ -131,7 +148,7 @@ def main():
             label = f"mutant {row['id']} {row['file']}:{row['line']} {row['operator']}"
             proof = None
             if outcome == "survived" and row["id"] in proofs:
-                proof = prove(row, options.timeout)
+                proof = prove(row, options.proof_timeout)
             if outcome == "killed":
                 killed += 1
                 if row["id"] in known:

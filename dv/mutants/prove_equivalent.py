@@ -15,7 +15,7 @@ PROOFS = HERE / "equivalent.txt"
 CONFIGS = HERE / "eqy"
 
 sys.path.insert(0, str(ROOT / "scripts"))
-from run_mutants import apply, read_list  # noqa: E402
+from run_mutants import apply, read_list, run_group  # noqa: E402
 
 
 def prove(row, build, timeout, jobs=2):
@@ -41,9 +41,8 @@ def prove(row, build, timeout, jobs=2):
     shutil.copy(config, folder / "proof.eqy")
 
     try:
-        result = subprocess.run(["eqy", "-f", "proof.eqy", "-d", "work", "-j", str(jobs)], cwd=folder,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                timeout=timeout, errors="replace")
+        result = run_group(["eqy", "-f", "proof.eqy", "-d", "work", "-j", str(jobs)], cwd=folder,
+                           timeout=timeout)
     except FileNotFoundError:
         return "eqy not found"
     except subprocess.TimeoutExpired:
