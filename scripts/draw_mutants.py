@@ -48,6 +48,7 @@ UNITS = {
     "yl_tcp_pkg": "unit/tcp_state",
     "yl_spec_pkg": "unit/spec",
     "yl_toe": "top",
+    "yl_pkg": "top/e2e_basic",
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -66,10 +67,13 @@ OPERATORS = [
     ("zero_to_one", r"1'b0", "1'b1"),
     ("bitand_to_bitor", r"(?<![&])&(?![&])", "|"),
     ("bitor_to_bitand", r"(?<![|])\|(?![|])", "&"),
+    ("swap_select", r"\? ([^:;?]+?) : ((?:[^:;?()\[\]]|\[[^\]]*\]|\([^;()]*\))+)(?=\)*;)",
+     r"? \2 : \1"),
+    ("negate_if", r"\bif \(([\w.]+(?:\[[^\]]*\])?)\)", r"if (!\1)"),
 ]
 
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|req|gnt|grant|busy|pending|en|start|"
-                     r"last|first|open|armed|flight|full|empty|kill|abort|drop)\w*")
+                     r"last|first|open|armed|flight|full|empty|kill|abort|drop)\w*|\s\?\s")
 
 
 def candidate_lines():
@@ -116,7 +120,7 @@ def mutate(text):
     for name, pattern, replacement in OPERATORS:
         match = re.search(pattern, text)
         if match:
-            return name, text[:match.start()] + replacement + text[match.end():]
+            return name, text[:match.start()] + match.expand(replacement) + text[match.end():]
     return None, None
 
 
