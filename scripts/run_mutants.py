@@ -16,6 +16,7 @@ ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 PROOFS = ROOT / "dv" / "mutants" / "equivalent.txt"
 KNOWN = ROOT / "dv" / "mutants" / "known_survivors.txt"
+NO_LOGIC = ROOT / "dv" / "mutants" / "no_logic.txt"
 WORK = ROOT / "build" / "mutants"
 
 
@@ -28,6 +29,41 @@ def read_list(path):
                 key, _, reason = line.partition(" ")
                 entries[key] = reason.strip()
     return entries
+
+
+def test_target(test):
+    """Split a row's test into its bench and, for one test of a bench, the test's name."""
+    if (ROOT / "dv" / test / "tests.list").exists():
+        return test, None
+    bench, _, name = test.rpartition("/")
+    listed = ROOT / "dv" / bench / "tests.list"
+    if not bench or not listed.exists():
+        return None, f"no testbench {test}"
+    names = [line.split()[0] for line in listed.read_text().splitlines()
+             if line.strip() and not line.strip().startswith("#")]
+    # The runner selects tests by substring, so the name must pick out exactly one
+    if name not in names or sum(name in other for other in names) != 1:
+        return None, f"{test} does not name exactly one test of {bench}"
+    return bench, name
+
+
+def check_files(rows, enabled):
+    """Every RTL file with logic needs two enabled rows, one of them in control."""
+    exempt = read_list(NO_LOGIC)
+    problems = []
+    for name in exempt:
+        if not (ROOT / "rtl" / name).exists():
+            problems.append(f"{name} is listed in no_logic.txt but is not in rtl/")
+    for path in sorted((ROOT / "rtl").glob("*.sv")):
+        own = [row for row in rows if row["file"] == f"rtl/{path.name}" and row["unit"] in enabled]
+        control = [row for row in own if row["kind"] == "control"]
+        if path.name in exempt:
+            if own:
+                problems.append(f"{path.name} has enabled rows but is listed in no_logic.txt")
+            continue
+        if len(own) < 2 or not control:
+            problems.append(f"{path.name} has {len(own)} enabled rows, {len(control)} in control")
+    return problems
 
 
 def apply(row, copy):
@@ -62,9 +98,13 @@ def run(row, timeout):
         return row, problem, ""
     # Stop at the first failing test, which kills the mutant, and share compiled objects
     env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")))
+    bench, name = test_target(row["test"])
+    command = [sys.executable, "dv/run_tests.py", bench, "--jobs", "2", "--stop-on-failure"]
+    if name:
+        command += ["--test", name]
     try:
         result = subprocess.run(
-            [sys.executable, "dv/run_tests.py", row["test"], "--jobs", "2", "--stop-on-failure"],
+            command,
             cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
             timeout=timeout, errors="replace", env=env)
     except subprocess.TimeoutExpired:
@@ -118,11 +158,28 @@ def main():
                 and (not options.ids or row["id"] in options.ids)]
     print(f"mutants: {len(selected)} of {len(rows)} rows selected", flush=True)
 
+    # Refuse rows whose test names no bench or no single test
+    failures = []
+    for row in selected:
+        bench, problem = test_target(row["test"])
+        if bench is None:
+            failures.append(f"mutant {row['id']}: {problem}")
+            print(f"mutant {row['id']}: {problem}", flush=True)
+    selected = [row for row in selected if test_target(row["test"])[0]]
+
+    # Check that every RTL file with logic keeps its rows, on a full run only
+    if not options.ids:
+        problems = check_files(rows, enabled)
+        for problem in problems:
+            print(f"rows per file: {problem}", flush=True)
+        print(f"rows per file: {len(problems)} files short of two enabled rows or a control row",
+              flush=True)
+        failures += [f"rows per file: {problem}" for problem in problems]
+
     # Start the rows expected to survive first, since they run every test of their bench
     selected.sort(key=lambda row: row["id"] not in proofs and row["id"] not in waivers)
 
     killed = survived = listed = other = 0
-    failures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = [pool.submit(run, row, options.timeout) for row in selected]
         for future in concurrent.futures.as_completed(futures):
