@@ -97,7 +97,9 @@ def run(row, timeout):
         shutil.rmtree(copy, ignore_errors=True)
         return row, problem, ""
     # Stop at the first failing test, which kills the mutant, and share compiled objects
-    env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")))
+    # between copies, whose paths ccache would otherwise hash
+    env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")),
+               CCACHE_BASEDIR=str(copy))
     bench, name = test_target(row["test"])
     command = [sys.executable, "dv/run_tests.py", bench, "--jobs", "2", "--stop-on-failure"]
     if name:
