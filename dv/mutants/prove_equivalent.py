@@ -3,8 +3,10 @@
 
 import argparse
 import csv
+import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -40,14 +42,21 @@ def prove(row, build, timeout, jobs=2):
         return problem
     shutil.copy(config, folder / "proof.eqy")
 
+    # Run eqy in its own process group, so that a time-out also stops its solvers
     try:
-        result = subprocess.run(["eqy", "-f", "proof.eqy", "-d", "work", "-j", str(jobs)], cwd=folder,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                timeout=timeout, errors="replace")
+        process = subprocess.Popen(["eqy", "-f", "proof.eqy", "-d", "work", "-j", str(jobs)],
+                                   cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   text=True, errors="replace", start_new_session=True)
     except FileNotFoundError:
         return "eqy not found"
+    try:
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        shutil.rmtree(folder, ignore_errors=True)
         return "time-out (not a proof)"
+    result = subprocess.CompletedProcess(process.args, process.returncode, output)
     (build / f"{folder.name}.log").write_text(result.stdout)
     # The log is kept; the proof's work folder is dropped to save disk
     shutil.rmtree(folder, ignore_errors=True)
