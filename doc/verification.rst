@@ -1443,3 +1443,158 @@ bounds without the auxiliary invariants (``-D BOUNDS_ONLY``):
      - ``yl_tcp_event``: ``ack_beyond_nxt`` ignored at the apply stage
      - fails, ``snd_una`` passes ``snd_nxt`` and an ACK beyond it moves
        ``snd_una`` (7 cycles from reset in BMC)
+
+Mutants
+-------
+
+``make mutants`` plants one-line faults in copies of the RTL and runs a test
+against each copy, to show that the tests notice a wrong line. Each fault is a
+row of ``dv/mutants/mutants.csv``, which gives the file and line, the old and
+new text, the class (control or data), the operator and the test. The test is
+a testbench folder under ``dv`` (``unit/mac``), which runs every test of that
+testbench, or one test of it (``top/e2e_basic``). ``scripts/draw_mutants.py``
+drew the lines with ``shuf`` and picked each fault from a fixed operator
+list. Rows are only added, and a row leaves the table only when its line is
+gone or it does not build. ``dv/mutants/README.rst`` records how each batch of
+rows was drawn.
+
+A row is killed when its test fails, including by the cycle watchdog. A build
+error or a wall-clock time-out (900 s per row, build included) is never a
+kill. A row that survives must be proved equivalent by eqy (listed in
+``equivalent.txt``, with its script in ``dv/mutants/eqy``), waived (at most
+two rows, in ``waivers.txt``) or listed as a known survivor (in
+``known_survivors.txt``), each with its reason. Any other survivor, time-out or
+build error fails ``make mutants``.
+
+Every RTL file with logic must have at least two enabled rows, and at least
+one of them in control. ``make mutants`` checks this before it runs the rows
+and fails when a file falls short. The files below have no logic of their own
+and are exempt, as listed in ``dv/mutants/no_logic.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Reason
+   * - ``yl_rtx.sv``
+     - connects the banks, records and timers by name
+   * - ``yl_host.sv``
+     - connects its four units and passes each session's status through the
+       view functions of ``yl_pkg``
+   * - ``yl_reg_pkg.sv``
+     - register addresses, field positions and types only
+
+A row counts as control when its line names a control signal (a valid, ready,
+request, state, start or similar name), an ``if`` or a ``?:`` select. This is
+a text rule. Rows 56, 81 and 88 count as control but change a checksum or CRC
+datapath (the CRC ``state`` variable, the end-around carry select and the
+conditional CRC feedback), so ``yl_crc32_pkg`` and ``yl_pkg`` have no row
+that changes a decision.
+
+Each copy holds ``rtl`` and ``dv`` and is deleted once its log
+``build/mutants/mNN.log`` is written, and each eqy work folder once its log is
+written. Up to ``--jobs`` rows run at once, each on two test jobs.
+
+Results
+~~~~~~~
+
+The last ``make mutants`` run on this tree (``NPROC=3``, on six cores shared
+with other jobs at a load average of about 25) was stopped after 65 of the 83
+rows and 70 minutes. Rows 69 and 72 to 88 were not reached. It used 79 minutes
+of processor time, so the stage does not fit the CI budget on two cores. The
+rows it did not reach that are new in this tree (81 to 88) were run alone with
+``scripts/run_mutants.py <ids> --jobs 3``, and the table gives those results
+as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - Rows
+   * - killed
+     - 1, 2, 5, 7 to 9, 11 to 15, 17, 19 to 21, 24 to 29, 31 to 38, 40, 41,
+       43, 45 to 53, 56, 59 to 66, 68, 70 (52 rows in ``make mutants``), and
+       81 to 88 run alone
+   * - proved equivalent by eqy
+     - 18, 42, 44, 55, 57, 58, 67, 71
+   * - waived
+     - 16, 22
+   * - proof timed out after 900 s
+     - 30, proved in 6 min 39 s when run alone with a longer limit
+   * - wall-clock time-out
+     - 4, whose ``unit/host`` build did not finish in 900 s under the load
+   * - test timed out after 600 s
+     - 54, which holds the block in reset, so only the 400,000-cycle watchdog
+       of ``top/e2e_basic`` can end the test. Run alone with a longer test
+       limit, the watchdog killed it after 838 s.
+   * - not reached
+     - 69, 72 to 80
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``prove_equivalent.py`` applies the row to a copy, runs eqy on the design
+against the copy, and passes only when every partition is proved. Every proof
+reads the RTL with ``-D SYNTHESIS`` and starts each register at zero on both
+sides, which for a register with a reset is its reset value. A proof of a unit
+with sessions runs at two sessions, as the formal checks do, and each of these
+mutated lines is the same at any session count. Where a proof assumes more,
+the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Row
+     - File
+     - Why no output changes, and what else the proof assumes
+   * - 18
+     - ``yl_rtx_timers``
+     - the retry limit sets ``limit_q`` in the cycle that the mutant keeps
+       ``run_q`` set, and ``limit_q`` masks the extra expiry
+   * - 30
+     - ``yl_rtx_timers``
+     - the cycle after an OPEN takes the TIME_WAIT branch, which stops the
+       timer as the normal branch does. The proof assumes the state owner's
+       guarantee that the opened session has nothing outstanding and no ACK
+       in the two cycles after the OPEN.
+   * - 42
+     - ``yl_mac_rx``
+     - the extra loop pass writes a byte outside the output word, which the
+       language drops
+   * - 44
+     - ``yl_rx_match``
+     - the extra reset loop pass writes outside the array
+   * - 55
+     - ``yl_rst_sync``
+     - the shift reads above the register, and the assignment keeps only the
+       low bits, which are unchanged
+   * - 57
+     - ``yl_crc32_pkg``
+     - the extra loop pass writes a row outside the CRC-32 matrix
+   * - 58
+     - ``yl_spec_build``
+     - the word counter and ring pointer also step on the last word and while
+       no word is valid, and every start reloads both before ``out_valid_q``
+       lets an output read them. The counter and pointer have no reset, and
+       the proof lets them start at any value, chosen separately on each side.
+   * - 67
+     - ``yl_spec_tx``
+     - the reset value changes ``frame_ack_o`` only before the first start.
+       The proof holds that output at zero until the first start, because it
+       has no value and nothing samples it there.
+   * - 71
+     - ``yl_toe``
+     - the extra pass of the view loop writes outside each view array and its
+       reads feed nothing. The units below ``yl_toe`` are read as black boxes,
+       so the proof covers the glue logic of ``yl_toe`` with their outputs free
+       and equal on both sides.
+
+Mutant 58 is proved in partitions. abc pdr proves from reset the eight
+partitions that hold the counter, the pointer and the output registers. The
+other partitions are the same logic on both sides and are proved by yosys
+``sat`` induction or, for the header words, by abc pdr. The ring and prefetch
+arrays are mapped to registers first, because eqy would otherwise compare the
+read addresses of the ring memory, which differ while no word is valid.
