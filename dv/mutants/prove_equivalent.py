@@ -40,6 +40,7 @@ def prove(row, build, timeout, jobs=2):
         return problem
     shutil.copy(config, folder / "proof.eqy")
 
+    # Run eqy in its own process group, so that a time-out also stops its solvers
     try:
         result = run_group(["eqy", "-f", "proof.eqy", "-d", "work", "-j", str(jobs)], cwd=folder,
                            timeout=timeout)
