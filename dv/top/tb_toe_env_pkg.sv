@@ -247,6 +247,10 @@ package tb_toe_env_pkg;
       s.fast_rtx_allowed = 0;
       s.fast_rtx_head = -1;
       s.fast_rtx_done = -1;
+      s.fast_rtx_last_word = -1;
+      s.fast_rtx_last_view = -1;
+      s.fast_rtx_from = -1;
+      s.fast_rtx_clear_first = -1;
       s.goback_next   = -1;
       s.peer_state    = PEER_LISTEN;
       s.peer_received.delete();
@@ -966,8 +970,10 @@ package tb_toe_env_pkg;
             f.ack + window == s.right_edge) begin
           s.dup_acks_sent++;
           if (s.dup_acks_sent == 3) begin
-            s.fast_rtx_allowed = 1;
-            s.fast_rtx_head    = first_live(s);
+            s.fast_rtx_allowed     = 1;
+            s.fast_rtx_head        = first_live(s);
+            s.fast_rtx_from        = cycle + 5;
+            s.fast_rtx_clear_first = -1;
             s.rtx_allowance++;
           end
         end else if (f.ack != s.snd_una) begin
@@ -1304,8 +1310,9 @@ package tb_toe_env_pkg;
 
         // The model sees a frame at its end, so a go-back frame may end after a third duplicate ACK
         if (s.fast_rtx_allowed && !continuing) begin
-          s.fast_rtx_allowed = 0;
-          s.fast_rtx_done    = item.end_cycle;
+          s.fast_rtx_allowed   = 0;
+          s.fast_rtx_done      = item.end_cycle;
+          s.fast_rtx_last_word = item.start_cycle + 1 + (54 + 4 * s.vlan_en + f.payload.size() - 1) / 8;
           s.fast_rtx_frames++;
           s.goback_next = -1;
         end else begin
@@ -1561,6 +1568,8 @@ package tb_toe_env_pkg;
     yl_strat_request  strat_decided[longint];
     yl_strat_request  arm_check;
     yl_strat_request  arm_deferred;
+    bit               held_room_ignored;
+    bit               arm_room_held[longint];
     bit               lane_in_frame;
     longint           lane_start = -1;
     longint           last_frame_end = -1;
@@ -1735,6 +1744,7 @@ package tb_toe_env_pkg;
     function arm_view_t make_view(toe_session s, longint cycle);
       arm_view_t view;
       int unsigned live;
+      bit fast_busy;
       view.cycle            = cycle;
       view.spec_busy        = spec.phase != SPEC_IDLE;
       view.spec_busy_unsure = spec.phase == SPEC_TAIL || spec.phase == SPEC_IDLE && cycle <= spec_end_cycle + 2;
@@ -1761,16 +1771,20 @@ package tb_toe_env_pkg;
       // The model moves snd_nxt when the frame has ended, the engine at its last payload word
       view.unsent_unsure = view.unsent && (lane_in_frame || cycle <= last_frame_end + 2);
       live = first_live(s);
-      view.rtx_possible = s.fast_rtx_allowed || goback_running(s, cycle, s.goback_next) || live < s.segments.size() &&
+
+      // A retransmission is in progress up to the commit point of its last resend
+      fast_busy = s.fast_rtx_allowed || cycle <= s.fast_rtx_last_word;
+      view.rtx_possible = fast_busy || goback_running(s, cycle, s.goback_next) || live < s.segments.size() &&
                           s.segments[live].first_sent >= 0 &&
                           cycle - s.segments[live].first_sent >= (globals.rto_init - 1) * TICK_CYCLES;
       view.window       = int'(s.right_edge - s.snd_nxt);
       view.bank_free    = s.bank_free();
       view.records_full = s.segments.size() - live >= NUM_RECORDS;
 
-      // A fast retransmit holds its record until its frame has left, even once it is acknowledged
-      if (s.fast_rtx_head >= 0 && s.fast_rtx_head < live &&
-          (s.fast_rtx_allowed || cycle <= s.fast_rtx_done + 4)) begin
+      // A fast retransmit holds its record until two check cycles after the last one that may still see it
+      // in progress, even once the record is acknowledged
+      if (fast_busy) s.fast_rtx_last_view = cycle;
+      if (s.fast_rtx_head >= 0 && s.fast_rtx_head < live && (fast_busy || cycle <= s.fast_rtx_last_view + 2)) begin
         view.room_held      = 1;
         view.records_held   = s.segments.size() - s.fast_rtx_head >= NUM_RECORDS;
         view.bank_free_held = 4096 - ((s.commit_tail - (s.segments[s.fast_rtx_head].seq & ~32'd15)) & 32'hFFFF);
@@ -1829,7 +1843,7 @@ package tb_toe_env_pkg;
           ingress = 1;
         end
         if (combo[5]) begin
-          if (!view.room_held) continue;
+          if (!view.room_held || held_room_ignored) continue;
           room = view.records_held || view.bank_free_held < shape.length;
         end
         allowed[arm_reason(view, shape, busy, ingress, unsent, retransmit, room)] = 1;
@@ -1892,12 +1906,30 @@ package tb_toe_env_pkg;
                                 request.session, request.template_id, spec.seq));
     endfunction
 
+    // Allowed answers of an ARM, and whether a REFUSE_ROOM among them rests on a record held by a resend
     function void decide_arm(yl_strat_request request, longint check);
-      toe_session  s;
+      bit [15:0] allowed;
+      bit [15:0] unheld;
+      allowed           = arm_answers(request, check);
+      held_room_ignored = 1;
+      unheld            = arm_answers(request, check);
+      held_room_ignored = 0;
+      if (allowed[REFUSE_ROOM] && !unheld[REFUSE_ROOM]) arm_room_held[request.cycle] = 1;
+      request.allowed = allowed;
+      request.decided = 1;
+      strat_decided[request.cycle] = request;
+      if ($countones(allowed) > 1) begin
+        arm_deferred = request;
+        hit("spec arm at a state change");
+      end else if (allowed[0]) begin
+        arm_frame(request, check);
+      end
+    endfunction
+
+    function bit [15:0] arm_answers(yl_strat_request request, longint check);
       toe_template shape;
       bit [15:0]   allowed;
       arm_view_t   view;
-      s     = sessions[request.session];
       shape = templates[request.template_id];
       allowed = 0;
       if (request.strict) begin
@@ -1915,18 +1947,13 @@ package tb_toe_env_pkg;
           view.ingress_open     = now_view.ingress_open;
           view.ingress_ending   = now_view.ingress_ending;
           view.ingress_late     = now_view.ingress_late;
+          view.room_held        = now_view.room_held;
+          view.records_held     = now_view.records_held;
+          view.bank_free_held   = now_view.bank_free_held;
           allowed |= arm_allowed(view, shape);
         end
       end
-      request.allowed = allowed;
-      request.decided = 1;
-      strat_decided[request.cycle] = request;
-      if ($countones(allowed) > 1) begin
-        arm_deferred = request;
-        hit("spec arm at a state change");
-      end else if (allowed[0]) begin
-        arm_frame(request, check);
-      end
+      return allowed;
     endfunction
 
     function void decide_request(yl_strat_request request, longint cycle);
@@ -2431,6 +2458,7 @@ package tb_toe_env_pkg;
         error($sformatf("cycle %0d: %s of cycle %0d (session %0d template %0d field %0d) answered %s, expected %s",
                         cycle, op.name(), request.cycle, request.session, request.template_id, request.field,
                         accepted ? "accepted" : refuse_name(reason), allowed_text(request.allowed)));
+      if (request.op == STRAT_ARM) check_held_room(request, accepted, reason);
       if (request.op == STRAT_ARM && !accepted && reason != REFUSE_NONE) begin
         sessions[request.session].expect_event(EVT_ARM_REFUSED, 8'(reason), cycle);
         if (reason == REFUSE_WINDOW) sessions[request.session].window_refused = 1;
@@ -2443,6 +2471,28 @@ package tb_toe_env_pkg;
       end
     endfunction
 
+    // A record held by a fast retransmit can refuse an ARM with REFUSE_ROOM only in the two check cycles
+    // after the last one that sees the retransmission in progress. An answer ranked after REFUSE_RETRANSMIT
+    // shows that the retransmission had ended by its check cycle.
+    function void check_held_room(yl_strat_request request, bit accepted, bit [3:0] reason);
+      toe_session s;
+      longint     check;
+      bit         held;
+      s     = sessions[request.session];
+      check = request.cycle + 1;
+      held  = arm_room_held.exists(request.cycle);
+      arm_room_held.delete(request.cycle);
+      if (s.fast_rtx_head < 0 || s.fast_rtx_from < 0 || check < s.fast_rtx_from) return;
+      if (!accepted && !(reason inside {REFUSE_TEMPLATE, REFUSE_WINDOW, REFUSE_ROOM})) return;
+      if (!accepted && reason == REFUSE_ROOM && held) begin
+        hit("spec arm refused REFUSE_ROOM by a record held for its resend");
+        if (s.fast_rtx_clear_first >= 0 && s.fast_rtx_clear_first < check - 1)
+          error($sformatf("ARM of cycle %0d refused REFUSE_ROOM for a record held by the fast retransmit, whose ARM of check cycle %0d already saw it ended, more than 2 check cycles before",
+                          request.cycle, s.fast_rtx_clear_first));
+      end
+      if (s.fast_rtx_clear_first < 0) s.fast_rtx_clear_first = check;
+    endfunction
+
     function void spec_reset();
       spec      = new();
       lane_spec = null;
@@ -2451,6 +2501,7 @@ package tb_toe_env_pkg;
       strat_decided.delete();
       arm_check    = null;
       arm_deferred = null;
+      arm_room_held.delete();
       lane_in_frame   = 0;
       last_frame_end  = -1;
       order_in_packet = 0;
