@@ -85,13 +85,36 @@ task automatic bnd_settle_events(toe_session s);
   env.wait_cycles(50);
 endtask
 
+// ARM of the killed session with its check cycle right after the commit point of a frame that
+// completes. The check reads the session as ESTABLISHED only before the kill cycle, so an ARM checked
+// in cycles p + 1 to k - 1 is accepted and then disarmed by the kill with strat_disarm_o in k + 1, and
+// one checked in k or later is refused with REFUSE_NOT_ESTAB. The model does not decide it.
+function yl_strat_request bnd_probe_arm(toe_session s, longint p, longint k, output longint disarm_at);
+  yl_strat_request request;
+  longint          check;
+  check                 = p + 1;
+  request               = new();
+  request.op            = STRAT_ARM;
+  request.session       = s.index;
+  request.template_id   = 0;
+  request.at            = check - 1;
+  request.expect_accept = check < k;
+  request.expect_reason = (check < k) ? REFUSE_NONE : REFUSE_NOT_ESTAB;
+  disarm_at             = (check < k) ? k + 1 : -1;
+  void'(env.strat.pending.try_put(request));
+  s.expect_event(EVT_ARM_REFUSED, REFUSE_NOT_ESTAB, check);
+  if (check < k) env.expect_disarm(s.index, k + 1, k + 1, "kill of the probe ARM");
+  return request;
+endfunction
+
 // Check the outcome of a kill against the interface. The kill cycle is one of k_low to k_high, the
 // last payload word is in cycle p, and the frame of length bytes starts at sequence pre. A frame on
 // the lane is aborted with its abort word in k + 1 when p is k + 1 or later, and otherwise completes
 // and is committed. An RST of the engine follows what was committed, so the peer accepts it.
 task automatic bnd_check_kill(toe_session s, string tag, longint k_low, longint k_high, longint p, bit [31:0] pre,
                               bit engine_rst, bit aborted, longint end_cycle, int mark, int events_from,
-                              int disarms_from, output bit whole);
+                              int disarms_from, output bit whole, input bit probed = 0,
+                              input longint probe_disarm = -1);
   int unsigned length;
   int          rst;
   bit [31:0]   rst_seq;
@@ -137,16 +160,20 @@ task automatic bnd_check_kill(toe_session s, string tag, longint k_low, longint 
   while (env.disarm_expects.size() != 0) @(posedge env.misc.clk);
   bnd_settle_events(s);
 
-  // Check strat_disarm_o and the events
+  // Check strat_disarm_o and the events, a probe ARM adding one refusal or one disarm by the kill
   disarms = rtx_disarm_cycles.size() - disarms_from;
-  if (disarms != (aborted ? 1 : 0))
-    env.error($sformatf("%s: %0d strat_disarm_o pulses, frame %0s", tag, disarms, aborted ? "aborted" : "completed"));
+  if (disarms != ((aborted || probe_disarm >= 0) ? 1 : 0))
+    env.error($sformatf("%s: %0d strat_disarm_o pulses, frame %0s%0s", tag, disarms, aborted ? "aborted" : "completed",
+                        (probe_disarm >= 0) ? ", probe ARM disarmed by the kill" : ""));
   else if (aborted && rtx_disarm_cycles[disarms_from] != end_cycle)
     env.error($sformatf("%s: strat_disarm_o in cycle %0d, abort word in %0d", tag, rtx_disarm_cycles[disarms_from],
                         end_cycle));
+  else if (probe_disarm >= 0 && rtx_disarm_cycles[disarms_from] != probe_disarm)
+    env.error($sformatf("%s: strat_disarm_o for the probe ARM in cycle %0d, expected k + 1 = %0d", tag,
+                        rtx_disarm_cycles[disarms_from], probe_disarm));
   if (count_events(s.index, EVT_RESET, events_from) != 1 ||
-      count_events(s.index, EVT_ARM_REFUSED, events_from) != (aborted ? 1 : 0) ||
-      aborted && rtx_event_reason(s.index, EVT_ARM_REFUSED, events_from) != REFUSE_NOT_ESTAB)
+      count_events(s.index, EVT_ARM_REFUSED, events_from) != ((aborted || probed) ? 1 : 0) ||
+      (aborted || probed) && rtx_event_reason(s.index, EVT_ARM_REFUSED, events_from) != REFUSE_NOT_ESTAB)
     env.error($sformatf("%s: RESET %0d, ARM_REFUSED %0d with reason %0d, frame %0s", tag,
                         count_events(s.index, EVT_RESET, events_from),
                         count_events(s.index, EVT_ARM_REFUSED, events_from),
@@ -169,8 +196,13 @@ int bnd_abort_latency;
 int bnd_abort_measured;
 
 // One frame killed by an ABORT whose kill cycle is offset cycles from the commit point. With
-// calibrate set, the offset is far before it and the latency is measured from the abort word.
+// calibrate set, the offset is far before it and the latency is measured from the abort word. A frame
+// that the ABORT should not cut gets a probe ARM checked right after its commit point, which places the
+// kill in that run: exactly, from the probe's disarm, when the kill is two or more cycles after the
+// commit point, and within the commit point or the cycle after it otherwise.
 task automatic bnd_abort_trial(toe_session s, int offset, bit calibrate);
+  yl_strat_request probe;
+  longint          probe_disarm;
   int          mark;
   int          events_from;
   int          disarms_from;
@@ -194,7 +226,10 @@ task automatic bnd_abort_trial(toe_session s, int offset, bit calibrate);
   if (!placed) return;
 
   // Write the ABORT so that its kill cycle lands offset cycles from the commit point
-  write_at = p + offset - bnd_abort_latency;
+  write_at     = p + offset - bnd_abort_latency;
+  probe        = null;
+  probe_disarm = -1;
+  if (!calibrate && offset >= 0) probe = bnd_probe_arm(s, p, p + offset, probe_disarm);
   wait_until(write_at);
   env.axil.max_delay = 0;
   env.abort_session(s);
@@ -220,8 +255,19 @@ task automatic bnd_abort_trial(toe_session s, int offset, bit calibrate);
                    whole);
   end else begin
     tag = $sformatf("ABORT with kill cycle %0d from the commit point", offset);
+    if (probe != null) begin
+      env.strat_wait(probe);
+      if (probe.accepted != probe.expect_accept || !probe.accepted && probe.reason != REFUSE_NOT_ESTAB)
+        env.error($sformatf("%s: probe ARM checked in cycle %0d answered %0s, the kill in cycle %0d should %0s it",
+                            tag, p + 1, probe.accepted ? "accepted" : refuse_name(probe.reason), p + offset,
+                            probe.expect_accept ? "come after" : "refuse"));
+      else
+        env.note($sformatf("  probe ARM checked in cycle %0d %0s", p + 1,
+                           probe.accepted ? $sformatf("accepted, disarmed in %0d", probe_disarm) :
+                                            "refused with REFUSE_NOT_ESTAB"));
+    end
     bnd_check_kill(s, tag, p + offset, p + offset, p, pre, 1, aborted, end_cycle, mark, events_from, disarms_from,
-                   whole);
+                   whole, probe != null, probe_disarm);
     bnd_reached[offset] = 1;
   end
   env.note($sformatf("  %s: write %0d, commit point %0d, frame %0s%0s", tag, write_at, p,
@@ -232,14 +278,14 @@ endtask
 task automatic kill_commit_point_abort();
   int unsigned picked[$];
   toe_session  s;
-  int          offsets[5] = '{-1, 0, 1, -2, 2};
+  int          offsets[6] = '{-1, 0, 1, -2, 2, 3};
 
   rtx_start_monitors();
   spec_open(1, picked, 1);
   s = env.sessions[picked[0]];
   env.write_template(spec_template(0, BND_TEMPLATE_BYTES, 2));
 
-  phase("calibrate the ABORT's kill cycle on frames it cuts");
+  phase("measure the ABORT's kill cycle on frames it cuts");
   bnd_abort_latency  = 3;
   bnd_abort_measured = -1;
   bnd_abort_trial(s, -14, 1);
@@ -249,7 +295,7 @@ task automatic kill_commit_point_abort();
     phase($sformatf("ABORT with its kill cycle %0d cycles from the commit point", offsets[i]));
     bnd_abort_trial(s, offsets[i], 0);
   end
-  bnd_want = '{-1, 0, 1};
+  bnd_want = '{-2, -1, 0, 1, 2, 3};
   bnd_require(bnd_want, "ABORT kill");
   check_registers(picked);
   env.close_counters(counters);
@@ -258,8 +304,11 @@ endtask
 // Kill at the commit point by the retry limit
 
 // One frame whose last payload word is distance cycles after the expiry tick of a retry-limit kill.
-// The kill cycle is the expiry tick plus 5.
+// The kill cycle is the expiry tick plus 5. A frame that completes gets the probe ARM, so an expiry
+// on another tick or a kill off n + 5 by two cycles or more fails the trial.
 task automatic bnd_retry_trial(toe_session s, int ticks, int distance);
+  yl_strat_request probe;
+  longint          probe_disarm;
   int          index;
   int          mark;
   int          events_from;
@@ -288,10 +337,25 @@ task automatic bnd_retry_trial(toe_session s, int ticks, int distance);
   s.expect_event(EVT_RESET, 0, n);
   bnd_place_frame(s, p, placed);
   if (placed) begin
+    probe        = null;
+    probe_disarm = -1;
+    if (p <= n + 5) probe = bnd_probe_arm(s, p, n + 5, probe_disarm);
     env.spec_kill(s, n + 5, n + 5);
     bnd_frame_end(aborted_from, aborted, end_cycle);
     tag = $sformatf("retry limit, commit point %0d cycles after the expiry tick", distance);
-    bnd_check_kill(s, tag, n + 5, n + 5, p, pre, 1, aborted, end_cycle, mark, events_from, disarms_from, whole);
+    if (probe != null) begin
+      env.strat_wait(probe);
+      if (probe.accepted != probe.expect_accept || !probe.accepted && probe.reason != REFUSE_NOT_ESTAB)
+        env.error($sformatf("%s: probe ARM checked in cycle %0d answered %0s, the kill in n + 5 = %0d should %0s it",
+                            tag, p + 1, probe.accepted ? "accepted" : refuse_name(probe.reason), n + 5,
+                            probe.expect_accept ? "come after" : "refuse"));
+      else
+        env.note($sformatf("  probe ARM checked in cycle %0d %0s", p + 1,
+                           probe.accepted ? $sformatf("accepted, disarmed in %0d", probe_disarm) :
+                                            "refused with REFUSE_NOT_ESTAB"));
+    end
+    bnd_check_kill(s, tag, n + 5, n + 5, p, pre, 1, aborted, end_cycle, mark, events_from, disarms_from, whole,
+                   probe != null, probe_disarm);
     env.note($sformatf("  %s: tick %0d, commit point %0d, frame %0s%0s", tag, n, p, whole ? "completed" : "aborted at ",
                        whole ? "" : $sformatf("%0d", end_cycle)));
     bnd_reached[distance] = 1;
@@ -305,7 +369,7 @@ task automatic kill_commit_point_retry_limit();
   int unsigned picked[$];
   toe_session  s;
   int          ticks;
-  int          distances[4] = '{6, 5, 4, 7};
+  int          distances[6] = '{6, 5, 4, 7, 3, 2};
 
   rtx_start_monitors();
   rtx_timers(3, 12, 0);
@@ -321,7 +385,7 @@ task automatic kill_commit_point_retry_limit();
                     distances[i], 5 - distances[i]));
     bnd_retry_trial(s, ticks, distances[i]);
   end
-  bnd_want = '{4, 5, 6, 7};
+  bnd_want = '{2, 3, 4, 5, 6, 7};
   bnd_require(bnd_want, "retry-limit kill");
   check_registers(picked);
   env.close_counters(counters);
