@@ -197,10 +197,14 @@ leaves the cycle free, the model checks a bound instead:
   followed by a pure ACK.
 * A segment is sent again only after ``RTO_INIT - 1`` ticks or after the third
   duplicate ACK.
-* While the fast retransmit of a record is granted or on the wire, and up to
-  4 cycles after its frame, an ARM may also be refused with
-  ``REFUSE_ROOM`` for room counted from that record, because the record is
-  not reclaimed before its resend has left even when an ACK covers it.
+* A fast retransmit counts as in progress, so an ARM may be refused with
+  ``REFUSE_RETRANSMIT``, up to the check cycle of its resend's last payload
+  word. An ARM checked in the two cycles after the last such check cycle may
+  also be refused with ``REFUSE_ROOM`` for room counted from the resent
+  record, because the record is not reclaimed before its resend has left even
+  when an ACK covers it. Such a refusal is an error when an earlier ARM of the
+  same retransmission, checked more than two cycles before it, was answered
+  with a reason ranked after ``REFUSE_RETRANSMIT`` or accepted.
 * Every event must match a cause that the model has already seen, with merged
   events counted once each. A code that was pending for more than 64 cycles
   must drain before any later code of the same session, and an ORDER_DROPPED
@@ -567,13 +571,20 @@ that ends with /E/ must not be, so that the peer accepts the RST (see
    * - Test
      - What it checks
    * - ``kill_commit_point_abort``
-     - the kill cycle of an ABORT (measured on two frames it cuts) at the
-       commit point, one and two cycles before and after it: abort word and
-       ``strat_disarm_o`` in ``k + 1`` or a committed frame, the RST sequence,
-       ``SND_NXT``, RESET and ARM_REFUSED
+     - the kill cycle of an ABORT (its latency from the write measured on two
+       frames it cuts) two and one cycles before the commit point, at it, and
+       one to three cycles after it: abort word and ``strat_disarm_o`` in
+       ``k + 1`` or a committed frame, the RST sequence, ``SND_NXT``, RESET
+       and ARM_REFUSED. A frame that completes is followed by an ARM of the
+       session checked in ``p + 1``, which places the kill in the same run. It
+       must be accepted and disarmed with ``strat_disarm_o`` in exactly
+       ``k + 1`` when ``k`` is ``p + 2`` or later, and refused with
+       ``REFUSE_NOT_ESTAB`` otherwise, so a kill at the commit point or one
+       cycle after it is placed to within those two cycles
    * - ``kill_commit_point_retry_limit``
-     - the commit point 4 to 7 cycles after the expiry tick of a retry-limit
-       kill (kill cycle ``n + 5``), with the same checks
+     - the commit point 2 to 7 cycles after the expiry tick of a retry-limit
+       kill (kill cycle ``n + 5``), with the same checks and the same ARM
+       after a frame that completes
    * - ``rst_commit_point_boundary``
      - the commit point 3 to 7 cycles after the last FCS byte of a peer RST,
        with the abort word in ``c + 5`` or ``c + 6``, or a committed frame
@@ -593,6 +604,60 @@ that ends with /E/ must not be, so that the peer accepts the RST (see
      - ACKs of one and two records that a go-back has already resent: ROOM
        follows the ACK, and an order sent while the go-back is still on the
        wire is taken
+
+ACK path tests
+~~~~~~~~~~~~~~
+
+These tests send peer segments of one session back to back at line rate, or
+place one ACK against another request of the same session, and check what
+the interface states: ``SND_UNA``, ``SND_NXT`` and ``SND_WND``, the window
+as the arm check sees it from ``c + 5`` and not up to ``c + 3``, which frames
+leave and when, duplicate ACKs and fast retransmit. Where a test opens a
+window for a waiting order, it reads the scheduler's request register as
+``ack_latency`` does and requires it within 6 cycles of the last FCS byte.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``room_after_fast_retransmit``
+     - one ARM per run, checked from 4 cycles before to 7 cycles after the
+       last payload word of a fast retransmit whose record an ACK covered
+       while it was on the wire: ``REFUSE_RETRANSMIT``, then ``REFUSE_ROOM``
+       in at most the two check cycles after the last one, then acceptance
+   * - ``ack_b2b_window``
+     - five back-to-back ACKs that advance ``snd_una`` and hold the right
+       edge, the last one leaving 249 to 256 bytes usable: ARMs at ``c + 5``
+       of each and ``c + 3`` of the last see the held edge, one at ``c + 5``
+       of the last sees the final window, and with a 250-byte order waiting
+       the request bit stays clear through the burst and follows the last
+       ACK within 6 cycles when it opens. Then five back-to-back window
+       updates with nothing outstanding
+   * - ``ack_b2b_duplicates``
+     - back-to-back duplicate ACKs: three and six give one resend of the head
+       and one RETRANSMIT, two before and two after an advancing ACK give
+       none, three after it give one
+   * - ``ack_b2b_out_of_order``
+     - a segment ahead of ``rcv_nxt`` followed at once by the missing one and
+       the ahead one again, with and without a second copy: the payload
+       verdicts, ``rcv_nxt`` and a pure ACK answering the segment ahead
+   * - ``ack_during_send``
+     - an ACK and window update whose last FCS byte is 8 cycles before to 2
+       cycles after the last payload word of the session's own data frame,
+       and the same against the commit point of its speculative frame:
+       ``SND_UNA``, ``SND_NXT``, ``SND_WND``, the order that waited for the
+       window, and an ARM that the new window admits
+   * - ``ack_meets_requests``
+     - window-opening ACKs of two sessions back to back, each seen by the
+       scheduler within 6 cycles, an order whose last beat is 2 cycles
+       before to 8 cycles after the last FCS byte of an ACK of its session,
+       and an ABORT written around an ACK that covers everything
+   * - ``ack_window_wrap_scale``
+     - a peer window scale of 7 and sequence numbers across 2^32: ARMs at
+       ``c + 5`` of an ACK that leaves exactly 256 or 255 bytes usable, and
+       ``SND_WND``
 
 Lossy peer tests
 ~~~~~~~~~~~~~~~~

@@ -47,6 +47,7 @@ package tb_toe_test_pkg;
           if (!found) run_peer_test(name, found);
           if (!found) run_reset_test(name, found);
           if (!found) run_boundary_test(name, found);
+          if (!found) run_ack_test(name, found);
           if (!found) env.error({"unknown test ", name});
         end
       endcase
@@ -854,5 +855,8 @@ package tb_toe_test_pkg;
 
     // Interface boundary tests
     `include "tb_toe_boundary_tests.svh"
+
+    // ACK path tests
+    `include "tb_toe_ack_tests.svh"
   endclass
 endpackage
