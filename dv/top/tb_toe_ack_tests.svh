@@ -756,8 +756,8 @@ endtask
 task automatic ackt_abort_trial(toe_session s, int offset, output bit unmatched);
   yl_rx_item item;
   bit [31:0] value;
-  bit [31:0] before;
-  bit [31:0] after;
+  bit [31:0] drops_before;
+  bit [31:0] drops_after;
   bit [31:0] tail;
   longint    write_at;
   int        mark;
@@ -769,7 +769,7 @@ task automatic ackt_abort_trial(toe_session s, int offset, output bit unmatched)
   env.wait_cycles(20);
   tail = s.snd_nxt;
   mark = wire_frames.size();
-  env.read_reg(REG_CNT_BASE + 16'(4 * (CNT_RX_DROP_BASE + RXDROP_NO_MATCH)), before);
+  env.read_reg(REG_CNT_BASE + 16'(4 * (CNT_RX_DROP_BASE + RXDROP_NO_MATCH)), drops_before);
   item = env.send_frame(ackt_ack(s, tail, 16'hFFFF), s.index);
   while (item.start_cycle < 0) @(posedge env.misc.clk);
   write_at = item.start_cycle + 10 + offset;
@@ -788,11 +788,11 @@ task automatic ackt_abort_trial(toe_session s, int offset, output bit unmatched)
     env.error($sformatf("ABORT %0d cycles after the ACK's start: STATE %08x, expected CLOSED", offset, value));
 
   // Take an ACK that met the closed session as unmatched, as the receive rules give
-  env.read_reg(REG_CNT_BASE + 16'(4 * (CNT_RX_DROP_BASE + RXDROP_NO_MATCH)), after);
-  unmatched = after != before;
-  if (after - before > 1)
+  env.read_reg(REG_CNT_BASE + 16'(4 * (CNT_RX_DROP_BASE + RXDROP_NO_MATCH)), drops_after);
+  unmatched = drops_after != drops_before;
+  if (drops_after - drops_before > 1)
     env.error($sformatf("ABORT %0d cycles after the ACK's start: %0d frames dropped as unmatched", offset,
-                        after - before));
+                        drops_after - drops_before));
   if (unmatched) env.rx_drop_expect[RXDROP_NO_MATCH]++;
   env.note($sformatf("  ACK FCS in cycle %0d, ABORT written in %0d%0s", item.fcs_cycle, write_at,
                      unmatched ? ", ACK dropped as unmatched" : ""));
