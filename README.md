@@ -137,7 +137,7 @@ issues).
 | a bind to its bytes on the wire | at most 2 cycles | 2 cycles for 342 binds at their deadline, fields in the fixup's word included | `make test` (`top/bind_to_wire`) |
 | cancel honored | up to the cycle before the last payload word | honored from 22 cycles to 1 cycle before it (32 cases), refused in its cycle (5 cases) | `make test` (`top/cancel_window`) |
 | commit to /S/ on a busy port | longest frame in words plus 3 | 194 cycles behind a 191-word frame with /T/ in lane 6 and the deficit at its limit | `make test` (`top/busy_port_commit`) |
-| last FCS byte of an ACK to the updated window in the scheduler's request register | at most 6 cycles | 5 to 6 cycles | `make test` (`top/ack_latency`) |
+| last FCS byte of an ACK to the updated window in the scheduler's request register | at most 6 cycles | 5 to 6 cycles under random traffic, at most 6 after the last of five back-to-back ACKs of one session and after two sessions' ACKs back to back | `make test` (`top/ack_latency`, `top/ack_b2b_window`, `top/ack_meets_requests`) |
 | speculative corner cases reached in random runs | each case reached | every case of the test plan reached on each of five seeds, all of them by round 28 to 41 of 120 | `make test` (`top/spec_random_a` to `_e`) |
 | a kill at, one cycle before and one cycle after the commit point | the peer accepts the RST | accepted in every case, the frame aborted with the kill one cycle before and committed otherwise | `make test` (`top/kill_commit_point_abort`, `top/kill_commit_point_retry_limit`, `top/rst_commit_point_boundary`) |
 | order room during a go-back | follows the ACKs | the order after an ACK that frees room is taken | `make test` (`top/order_room_during_go_back`, `unit/rtx/goback_room`) |
