@@ -124,9 +124,9 @@ leaves the cycle free, the model checks a bound instead:
   word. An ARM checked in the two cycles after the last such check cycle may
   also be refused with ``REFUSE_ROOM`` for room counted from the resent
   record, because the record is not reclaimed before its resend has left even
-  when an ACK covers it. Such a refusal is an error when an earlier ARM of the
-  same retransmission, checked more than two cycles before it, was answered
-  with a reason ranked after ``REFUSE_RETRANSMIT`` or accepted.
+  when an ACK covers it. Such a refusal is an error when an ARM checked from
+  the resend's /S/ on, and more than two cycles before it, was answered with
+  a reason ranked after ``REFUSE_RETRANSMIT`` or accepted.
 * Every event must match a cause that the model has already seen, with merged
   events counted once each. A code that was pending for more than 64 cycles
   must drain before any later code of the same session, and an ORDER_DROPPED

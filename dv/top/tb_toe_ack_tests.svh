@@ -41,7 +41,7 @@ function longint ackt_req_first(longint from);
   return -1;
 endfunction
 
-// Open one untagged session with a full MSS and no window scale from the peer
+// Open untagged sessions with a full MSS and the peer window scale given
 task automatic ackt_open(int unsigned count, ref int unsigned picked[$], input int unsigned shift = 0);
   void'(pick_sessions(count, picked));
   foreach (picked[i]) begin
@@ -143,7 +143,7 @@ task automatic ackt_send_at(yl_frame f, int session, longint target, output yl_r
   rtx_wait_fcs(item);
 endtask
 
-// Unsent data queued, and none outstanding
+// Release the peer and wait until every byte is acknowledged
 task automatic ackt_quiet(toe_session s);
   rtx_release_peer(s);
   env.wait_quiet();
@@ -645,9 +645,46 @@ task automatic ackt_spec_frame_trial(toe_session s, int offset);
   ackt_quiet(s);
 endtask
 
+// An ACK that covers the session's data frame itself, offset cycles from its last payload word. Far
+// enough before it, the ACK is beyond snd_nxt, refused and answered. Once the frame's send note has
+// been applied, it is taken.
+task automatic ackt_cover_trial(toe_session s, int offset);
+  yl_rx_item item;
+  bit [31:0] una;
+  bit [31:0] value;
+  longint    start;
+  longint    last_word;
+  int        mark;
+  bit        taken;
+
+  rtx_hold_peer(s);
+  una  = s.snd_una;
+  mark = wire_frames.size();
+  env.queue_order(s.index, 600);
+  ackt_next_start(now_cycle(), 600, start);
+  if (start < 0) begin
+    env.error("the 600-byte segment did not start");
+    return;
+  end
+  last_word = ackt_last_word(start, 600);
+  ackt_send_at(ackt_ack(s, una + 600, 16'hFFFF), s.index, last_word + offset, item);
+  env.wait_cycles(60);
+  taken = offset > 0;
+  env.read_reg(s.session_reg(SESS_SND_UNA), value);
+  if (value != (taken ? una + 600 : una))
+    env.error($sformatf("ACK of the frame %0d cycles from its last payload word: SND_UNA %08x, expected %08x", offset,
+                        value, taken ? una + 600 : una));
+  if (!taken && scale_pure_acks(s, mark) == 0)
+    env.error($sformatf("ACK of the frame %0d cycles before its last payload word was not answered", -offset));
+  env.note($sformatf("  ACK FCS in cycle %0d, last payload word %0d, %0s", item.fcs_cycle, last_word,
+                     taken ? "taken" : "refused"));
+  ackt_quiet(s);
+endtask
+
 task automatic ack_during_send();
   int unsigned picked[$];
   toe_session  s;
+  int          cover_offsets[4] = '{-12, -9, 6, 9};
 
   ackt_start_monitors();
   rtx_timers(200, 1600, 4);
@@ -660,6 +697,10 @@ task automatic ack_during_send();
   for (int offset = -8; offset <= 2; offset++) begin
     phase($sformatf("ACK %0d cycles from the last payload word of the session's data frame", offset));
     ackt_data_frame_trial(s, offset);
+  end
+  foreach (cover_offsets[i]) begin
+    phase($sformatf("ACK of the data frame itself %0d cycles from its last payload word", cover_offsets[i]));
+    ackt_cover_trial(s, cover_offsets[i]);
   end
   for (int offset = -8; offset <= 2; offset++) begin
     phase($sformatf("ACK %0d cycles from the commit point of the session's speculative frame", offset));

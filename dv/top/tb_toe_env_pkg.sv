@@ -247,10 +247,11 @@ package tb_toe_env_pkg;
       s.fast_rtx_allowed = 0;
       s.fast_rtx_head = -1;
       s.fast_rtx_done = -1;
+      s.fast_rtx_start = -1;
       s.fast_rtx_last_word = -1;
       s.fast_rtx_last_view = -1;
       s.fast_rtx_from = -1;
-      s.fast_rtx_clear_first = -1;
+      s.fast_rtx_clears.delete();
       s.goback_next   = -1;
       s.peer_state    = PEER_LISTEN;
       s.peer_received.delete();
@@ -973,7 +974,8 @@ package tb_toe_env_pkg;
             s.fast_rtx_allowed     = 1;
             s.fast_rtx_head        = first_live(s);
             s.fast_rtx_from        = cycle + 5;
-            s.fast_rtx_clear_first = -1;
+            s.fast_rtx_start       = -1;
+            s.fast_rtx_clears.delete();
             s.rtx_allowance++;
           end
         end else if (f.ack != s.snd_una) begin
@@ -1312,7 +1314,9 @@ package tb_toe_env_pkg;
         if (s.fast_rtx_allowed && !continuing) begin
           s.fast_rtx_allowed   = 0;
           s.fast_rtx_done      = item.end_cycle;
+          s.fast_rtx_start     = item.start_cycle;
           s.fast_rtx_last_word = item.start_cycle + 1 + (54 + 4 * s.vlan_en + f.payload.size() - 1) / 8;
+          s.fast_rtx_last_view = s.fast_rtx_last_word;
           s.fast_rtx_frames++;
           s.goback_next = -1;
         end else begin
@@ -2473,7 +2477,8 @@ package tb_toe_env_pkg;
 
     // A record held by a fast retransmit can refuse an ARM with REFUSE_ROOM only in the two check cycles
     // after the last one that sees the retransmission in progress. An answer ranked after REFUSE_RETRANSMIT
-    // shows that the retransmission had ended by its check cycle.
+    // shows that the retransmission was not in progress in its check cycle. The interface gives no cycle
+    // for the start of a fast retransmit, so only answers from the resend's /S/ on count against it.
     function void check_held_room(yl_strat_request request, bit accepted, bit [3:0] reason);
       toe_session s;
       longint     check;
@@ -2486,11 +2491,12 @@ package tb_toe_env_pkg;
       if (!accepted && !(reason inside {REFUSE_TEMPLATE, REFUSE_WINDOW, REFUSE_ROOM})) return;
       if (!accepted && reason == REFUSE_ROOM && held) begin
         hit("spec arm refused REFUSE_ROOM by a record held for its resend");
-        if (s.fast_rtx_clear_first >= 0 && s.fast_rtx_clear_first < check - 1)
-          error($sformatf("ARM of cycle %0d refused REFUSE_ROOM for a record held by the fast retransmit, whose ARM of check cycle %0d already saw it ended, more than 2 check cycles before",
-                          request.cycle, s.fast_rtx_clear_first));
+        foreach (s.fast_rtx_clears[i])
+          if (s.fast_rtx_start >= 0 && s.fast_rtx_clears[i] >= s.fast_rtx_start && s.fast_rtx_clears[i] <= check - 3)
+            error($sformatf("ARM of cycle %0d refused REFUSE_ROOM for a record held by the fast retransmit, whose ARM of check cycle %0d already saw it ended, more than 2 check cycles before",
+                            request.cycle, s.fast_rtx_clears[i]));
       end
-      if (s.fast_rtx_clear_first < 0) s.fast_rtx_clear_first = check;
+      s.fast_rtx_clears.push_back(check);
     endfunction
 
     function void spec_reset();

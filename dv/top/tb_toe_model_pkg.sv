@@ -105,12 +105,13 @@ package tb_toe_model_pkg;
     int         fast_rtx_head = -1;
     longint     fast_rtx_done = -1;
 
-    // Last payload word of the resend, last check cycle that may see the fast retransmit in progress,
-    // first check from its start, and first check answered as if it had ended
+    // Start and last payload word of the resend, last check cycle that may see the fast retransmit in
+    // progress, first check cycle that may see it start, and the checks answered as if it had ended
+    longint     fast_rtx_start = -1;
     longint     fast_rtx_last_word = -1;
     longint     fast_rtx_last_view = -1;
     longint     fast_rtx_from = -1;
-    longint     fast_rtx_clear_first = -1;
+    longint     fast_rtx_clears[$];
     int unsigned rtx_allowance;
     int unsigned rtx_events;
 
