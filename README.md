@@ -139,7 +139,7 @@ issues).
 | commit to /S/ on a busy port | longest frame in words plus 3 | 194 cycles behind a 191-word frame with /T/ in lane 6 and the deficit at its limit | `make test` (`top/busy_port_commit`) |
 | last FCS byte of an ACK to the updated window in the scheduler's request register | at most 6 cycles | 5 to 6 cycles under random traffic, at most 6 after the last of five back-to-back ACKs of one session and after two sessions' ACKs back to back | `make test` (`top/ack_latency`, `top/ack_b2b_window`, `top/ack_meets_requests`) |
 | speculative corner cases reached in random runs | each case reached | every case of the test plan reached on each of five seeds, all of them by round 28 to 41 of 120 | `make test` (`top/spec_random_a` to `_e`) |
-| a kill at, one cycle before and one cycle after the commit point | the peer accepts the RST | accepted in every case, the frame aborted with the kill one cycle before and committed otherwise | `make test` (`top/kill_commit_point_abort`, `top/kill_commit_point_retry_limit`, `top/rst_commit_point_boundary`) |
+| a kill from two cycles before to three cycles after the commit point | the peer accepts the RST | accepted in every case, the frame aborted with the kill before the commit point and committed otherwise, the kill cycle shown in the same run by the abort word or by an ARM checked after the commit point | `make test` (`top/kill_commit_point_abort`, `top/kill_commit_point_retry_limit`, `top/rst_commit_point_boundary`) |
 | order room during a go-back | follows the ACKs | the order after an ACK that frees room is taken | `make test` (`top/order_room_during_go_back`, `unit/rtx/goback_room`) |
 | every byte delivered once and in order through a lossy peer | no loss, duplicate or reorder | 3 seeds, 4 to 7 sessions, with frames lost, duplicated and reordered, resends and window probes | `make test` (`top/peer_lossy_a` to `_c`) |
 | minimum-size frames received back to back | line rate | one frame every 10.5 cycles, none lost | `make test` (`top/rx_b2b`) |
@@ -153,7 +153,7 @@ issues).
 | one-line RTL faults caught | every enabled row killed, proved equivalent or waived with a reason | 71 of 75 rows run: 62 killed, 6 proved equivalent by eqy (18, 30, 42, 44, 57, 67), 2 waived (16, 22), 1 listed survivor (58, see known issues); rows 54, 55, 70 and 71 are not run (see known issues) | `make mutants` |
 | clock, 425 MHz (2.353 ns), whole design before placement | no negative slack | setup +83.6 ps (WC, `strat_field_i` to the fixup register), +1028.8 ps (BC); hold -18.9 ps on 80 endpoints (WC) and -10.0 ps on 208 (BC), input-to-flop paths before hold repair | `make synth` |
 | size at 32 sessions | | 467,161 cells, 53,674 flip-flops (34,282 with reset), 45 memory macros, 111,056 µm² | `make synth` |
-| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_rtx_records` +605.8 ps, `yl_spec_late` +140.8 ps; `yl_tcp_state` -216.9 ps (see known issues) | `make unit_place` |
+| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_rtx_records` +605.8 ps, `yl_rtx_timers` +27.6 ps, `yl_spec_late` +140.8 ps; `yl_tcp_state` -216.9 ps (see known issues) | `make unit_place` |
 | `yl_mac_tx` and `yl_mac_rx` alone, routed (older RTL, port budget on the ideal clock) | every net routed, no router DRC, no negative slack at WC and BC | `yl_mac_tx`: 5,338 nets, 0 DRC, setup +1033.5 / +1294.5 ps, hold +25.9 / +7.5 ps (WC / BC); `yl_mac_rx`: 5,363 nets, 0 DRC, setup +891.9 / +1666.3 ps, hold +38.2 / +5.8 ps | `make pnr` |
 | `yl_spec_late` alone, routed | as above | not reached: hold met after clock tree synthesis with the port budget on `clk_io` (915 endpoints at -77.2 ps repaired by 584 hold buffers, setup +181.3 ps), detailed route stopped after its second pass with 807 violations left | `make pnr` |
 | whole top at 2 sessions, routed | as above | not reached: 162,347 cells after synthesis, stopped in macro placement | `make pnr_top` (`TOP_SESSIONS=2`) |
@@ -187,10 +187,9 @@ Each line is a failing case, a missed target or a feature not yet built.
   `check_q`, `ack_sent_q` and `avail_q`. The unit run gives these inputs the
   470 ps input budget although they are register outputs of neighbouring
   units. The unit has not been re-pipelined (`doc/synthesis.rst`).
-- At 32 sessions `yl_rtx_timers` stopped at pin placement (its config now
-  spaces the pins one track apart, not run again), and `yl_rtx_banks`,
-  `yl_spec_hdr`, `yl_spec_build`, `yl_spec_tpl`, `yl_spec_arm` and the four
-  units of `yl_host` have not been placed.
+- At 32 sessions `yl_rtx_banks`, `yl_spec_hdr`, `yl_spec_build`,
+  `yl_spec_tpl`, `yl_spec_arm` and the four units of `yl_host` have not been
+  placed.
 - The SDC gives the clock tree 150 ps of insertion delay at both corners.
   The tree built for `yl_spec_late` has 190 to 229 ps at WC and 120 to
   150 ps at BC, so input-to-flop hold at WC is met with buffers that make up
@@ -220,6 +219,7 @@ Each line is a failing case, a missed target or a feature not yet built.
 - Mutant 30 is proved equivalent only under the state owner's guarantee for
   the two cycles after an OPEN, and both timer proofs run at two sessions.
 - The reclaim hold that lets order room follow the ACKs during a go-back
+<<<<<<< HEAD
   puts a 32:1 multiplexer and a 6-bit compare ahead of the reclaim pick.
   That path has not been timed. Its hold on records the running walk has not
   yet passed is not needed with the present timing.
@@ -230,6 +230,21 @@ Each line is a failing case, a missed target or a feature not yet built.
 - The top assertion `a_inv1_spec_with_commit` still allows a speculative
   send note without a commit in a CLOSED session, which a kill at the commit
   point no longer needs.
+=======
+  puts a 32:1 multiplexer and a 6-bit compare ahead of the reclaim pick,
+  across `yl_rtx_timers` and `yl_rtx_records`. No layout times that path
+  whole. The two placed halves add up to +85.4 ps at WC without the wire
+  between the units (Synthesis and layout, Reclaim hold path). Its hold on
+  records the running walk has not yet passed is not needed with the
+  present timing.
+- The top model allows an ARM to be refused with `REFUSE_ROOM` for up to
+  4 cycles after a resend's frame has ended, while the interface gives 2,
+  so the random test would not see a refusal that comes too late by up to
+  2 cycles.
+- The kill tests at the commit point place the ABORT from its kill cycle of
+  write plus 5, measured on frames the ABORT cuts, and the frames it does
+  not cut rely on that figure.
+>>>>>>> main
 - `.ci/run` took 92.8 minutes on two cores of a loaded machine (load
   average about 27) against a target of 60, on an earlier tree with fewer
   tests and mutant rows. It has not been measured on two idle cores.
