@@ -219,32 +219,16 @@ Each line is a failing case, a missed target or a feature not yet built.
 - Mutant 30 is proved equivalent only under the state owner's guarantee for
   the two cycles after an OPEN, and both timer proofs run at two sessions.
 - The reclaim hold that lets order room follow the ACKs during a go-back
-<<<<<<< HEAD
-  puts a 32:1 multiplexer and a 6-bit compare ahead of the reclaim pick.
-  That path has not been timed. Its hold on records the running walk has not
-  yet passed is not needed with the present timing.
-- In the kill tests at the commit point, a kill meant for the commit point
-  or the cycle after it is only known to lie in one of those two cycles,
-  because no port shows the kill cycle of a frame that completes more
-  exactly. Kills two or more cycles either side are placed exactly.
-- The top assertion `a_inv1_spec_with_commit` still allows a speculative
-  send note without a commit in a CLOSED session, which a kill at the commit
-  point no longer needs.
-=======
   puts a 32:1 multiplexer and a 6-bit compare ahead of the reclaim pick,
   across `yl_rtx_timers` and `yl_rtx_records`. No layout times that path
   whole. The two placed halves add up to +85.4 ps at WC without the wire
   between the units (Synthesis and layout, Reclaim hold path). Its hold on
   records the running walk has not yet passed is not needed with the
   present timing.
-- The top model allows an ARM to be refused with `REFUSE_ROOM` for up to
-  4 cycles after a resend's frame has ended, while the interface gives 2,
-  so the random test would not see a refusal that comes too late by up to
-  2 cycles.
-- The kill tests at the commit point place the ABORT from its kill cycle of
-  write plus 5, measured on frames the ABORT cuts, and the frames it does
-  not cut rely on that figure.
->>>>>>> main
+- In the kill tests at the commit point, a kill meant for the commit point
+  or the cycle after it is only known to lie in one of those two cycles,
+  because no port shows the kill cycle of a frame that completes more
+  exactly. Kills two or more cycles either side are placed exactly.
 - `.ci/run` took 92.8 minutes on two cores of a loaded machine (load
   average about 27) against a target of 60, on an earlier tree with fewer
   tests and mutant rows. It has not been measured on two idle cores.
