@@ -119,10 +119,14 @@ leaves the cycle free, the model checks a bound instead:
   followed by a pure ACK.
 * A segment is sent again only after ``RTO_INIT - 1`` ticks or after the third
   duplicate ACK.
-* While the fast retransmit of a record is granted or on the wire, and up to
-  4 cycles after its frame, an ARM may also be refused with
-  ``REFUSE_ROOM`` for room counted from that record, because the record is
-  not reclaimed before its resend has left even when an ACK covers it.
+* A fast retransmit counts as in progress, so an ARM may be refused with
+  ``REFUSE_RETRANSMIT``, up to the check cycle of its resend's last payload
+  word. An ARM checked in the two cycles after the last such check cycle may
+  also be refused with ``REFUSE_ROOM`` for room counted from the resent
+  record, because the record is not reclaimed before its resend has left even
+  when an ACK covers it. Such a refusal is an error when an ARM checked from
+  the resend's /S/ on, and more than two cycles before it, was answered with
+  a reason ranked after ``REFUSE_RETRANSMIT`` or accepted.
 * Every event must match a cause that the model has already seen, with merged
   events counted once each. A code that was pending for more than 64 cycles
   must drain before any later code of the same session, and an ORDER_DROPPED
@@ -198,6 +202,13 @@ Testbench, group             Tests
 ``dv/top`` boundaries        two requests placed on a boundary that
                              :doc:`interface` gives and one cycle or more
                              either side (below)
+``dv/top`` ACK path          peer segments of one session back to back
+                             (advancing ACKs, window updates, duplicates,
+                             out-of-order data), an ACK against the session's
+                             own data or speculative frame, an order's last
+                             beat, an ABORT or another session's ACK, scaled
+                             windows across 2^32, and ``REFUSE_ROOM`` after a
+                             fast retransmit (below)
 ``dv/top`` lossy peer        every byte once and in order through a lossy link
                              (below)
 ``dv/top`` reset             reset in each phase of every port and of a
@@ -233,7 +244,8 @@ Testbench, group             Tests
 The top-level groups are kept in ``tb_toe_test_pkg.sv`` (end to end and
 directed) and in ``tb_toe_spec_tests.svh``, ``tb_toe_review_tests.svh``,
 ``tb_toe_rtx_tests.svh``, ``tb_toe_boundary_tests.svh``,
-``tb_toe_peer_tests.svh`` and ``tb_toe_reset_tests.svh``.
+``tb_toe_peer_tests.svh``, ``tb_toe_reset_tests.svh`` and
+``tb_toe_ack_tests.svh``.
 
 Each boundary test places two requests exactly on a boundary that
 :doc:`interface` gives (a kill or an RTO tick at the commit point, a COMMIT
@@ -241,7 +253,27 @@ at the reservation lapse, a CANCEL in the kill cycle, an ACK during a
 go-back), and one cycle or more either side, and checks the outcome stated
 there. A test fails when one of its offsets could not be placed. In the kill
 tests a frame that completes must be committed and one that ends with /E/
-must not be, so that the peer accepts the RST (see `Reference model`_).
+must not be, so that the peer accepts the RST (see `Reference model`_). A
+frame that completes is followed by an ARM of its session checked in the
+cycle after the commit point ``p``. The kill cycle ``k`` then shows in the
+same run: the ARM is accepted and disarmed with ``strat_disarm_o`` in exactly
+``k + 1`` when ``k`` is ``p + 2`` or later, and refused with
+``REFUSE_NOT_ESTAB`` otherwise. A kill meant for ``p`` or ``p + 1`` is
+therefore placed to within those two cycles, and one off by two or more
+cycles fails. The ABORT's latency from its write is measured on two frames
+it cuts in the same run.
+
+The ACK path tests send peer segments back to back at line rate, or place
+one ACK against another request, and check ``SND_UNA``, ``SND_NXT`` and
+``SND_WND``, the window as the arm checks see it (from ``c + 5`` and not up
+to ``c + 3``), which frames leave and when, and the resends that duplicate
+ACKs cause. Where an ACK opens the window for a waiting order, they read the
+scheduler's request register as ``ack_latency`` does and require it within 6
+cycles of the last FCS byte. ``room_after_fast_retransmit`` checks one ARM per
+run, from 4 cycles before to 7 cycles after the last payload word of a fast
+retransmit whose record was acknowledged while it was on the wire, and
+requires ``REFUSE_RETRANSMIT``, then ``REFUSE_ROOM`` in at most the two check
+cycles after the last one, then acceptance.
 
 ``peer_lossy_a``, ``peer_lossy_b`` and ``peer_lossy_c`` run 5, 7 and 4
 sessions over a link that loses, duplicates, reorders and delays segments in

@@ -137,9 +137,9 @@ issues).
 | a bind to its bytes on the wire | at most 2 cycles | 2 cycles for 342 binds at their deadline, fields in the fixup's word included | `make test` (`top/bind_to_wire`) |
 | cancel honored | up to the cycle before the last payload word | honored from 22 cycles to 1 cycle before it (32 cases), refused in its cycle (5 cases) | `make test` (`top/cancel_window`) |
 | commit to /S/ on a busy port | longest frame in words plus 3 | 194 cycles behind a 191-word frame with /T/ in lane 6 and the deficit at its limit | `make test` (`top/busy_port_commit`) |
-| last FCS byte of an ACK to the updated window in the scheduler's request register | at most 6 cycles | 5 to 6 cycles | `make test` (`top/ack_latency`) |
+| last FCS byte of an ACK to the updated window in the scheduler's request register | at most 6 cycles | 5 to 6 cycles under random traffic, at most 6 after the last of five back-to-back ACKs of one session and after two sessions' ACKs back to back | `make test` (`top/ack_latency`, `top/ack_b2b_window`, `top/ack_meets_requests`) |
 | speculative corner cases reached in random runs | each case reached | every case of the test plan reached on each of five seeds, all of them by round 28 to 41 of 120 | `make test` (`top/spec_random_a` to `_e`) |
-| a kill at, one cycle before and one cycle after the commit point | the peer accepts the RST | accepted in every case, the frame aborted with the kill one cycle before and committed otherwise | `make test` (`top/kill_commit_point_abort`, `top/kill_commit_point_retry_limit`, `top/rst_commit_point_boundary`) |
+| a kill from two cycles before to three cycles after the commit point | the peer accepts the RST | accepted in every case, the frame aborted with the kill before the commit point and committed otherwise, the kill cycle shown in the same run by the abort word or by an ARM checked after the commit point | `make test` (`top/kill_commit_point_abort`, `top/kill_commit_point_retry_limit`, `top/rst_commit_point_boundary`) |
 | order room during a go-back | follows the ACKs | the order after an ACK that frees room is taken | `make test` (`top/order_room_during_go_back`, `unit/rtx/goback_room`) |
 | every byte delivered once and in order through a lossy peer | no loss, duplicate or reorder | 3 seeds, 4 to 7 sessions, with frames lost, duplicated and reordered, resends and window probes | `make test` (`top/peer_lossy_a` to `_c`) |
 | minimum-size frames received back to back | line rate | one frame every 10.5 cycles, none lost | `make test` (`top/rx_b2b`) |
@@ -225,13 +225,10 @@ Each line is a failing case, a missed target or a feature not yet built.
   between the units (Synthesis and layout, Reclaim hold path). Its hold on
   records the running walk has not yet passed is not needed with the
   present timing.
-- The top model allows an ARM to be refused with `REFUSE_ROOM` for up to
-  4 cycles after a resend's frame has ended, while the interface gives 2,
-  so the random test would not see a refusal that comes too late by up to
-  2 cycles.
-- The kill tests at the commit point place the ABORT from its kill cycle of
-  write plus 5, measured on frames the ABORT cuts, and the frames it does
-  not cut rely on that figure.
+- In the kill tests at the commit point, a kill meant for the commit point
+  or the cycle after it is only known to lie in one of those two cycles,
+  because no port shows the kill cycle of a frame that completes more
+  exactly. Kills two or more cycles either side are placed exactly.
 - `.ci/run` took 92.8 minutes on two cores of a loaded machine (load
   average about 27) against a target of 60, on an earlier tree with fewer
   tests and mutant rows. It has not been measured on two idle cores.
