@@ -42,7 +42,15 @@ package yl_tcp_pkg;
     logic        fin_sent;
   } tcp_ctx_t;
 
-  // Compare stage results for one receive event
+  // What the fetch stage reads for one receive event
+  typedef struct packed {
+    rx_event_t   hdr;
+    tcp_ctx_t    ctx;
+    logic [31:0] rcv_limit;
+    seq_t        nxt_after;
+  } rx_fetch_t;
+
+  // Compare results for one receive event
   typedef struct packed {
     session_t    session;
     tcp_ctx_t    ctx;

@@ -97,17 +97,18 @@ module yl_tcp_state
   end
 
   // Decode the send note
-  session_t note_session;
-  logic     note_valid;
-  logic     note_data;
-  logic     note_syn;
-  logic     note_fin;
-  logic     note_moves;
-  logic     note_carries_ack;
-  logic     note_ack_later;
-  len_t     note_advance;
-  seq_t     note_end;
-  seq_t     note_avail;
+  // Decode the send note
+  session_t                   note_session;
+  logic     [NumSessions-1:0] note_sel;
+  logic     [NumSessions-1:0] note_hit;
+  logic                       note_valid;
+  logic                       note_data;
+  logic                       note_syn;
+  logic                       note_fin;
+  logic                       note_moves;
+  logic                       note_carries_ack;
+  len_t                       note_advance;
+  seq_t                       note_end;
 
   assign note_session = tx_note_i.session;
   // A speculative note counts only beside the commit of its frame
@@ -121,15 +122,27 @@ module yl_tcp_state
   assign note_moves = note_data || note_syn || note_fin;
   assign note_advance = note_data ? tx_note_i.len : len_t'(1);
   assign note_end = tx_note_i.seq + seq_t'(note_advance);
-  assign note_avail = avail_q[note_session] + snd_nxt_q[note_session] - tx_note_i.seq -
-      seq_t'(note_advance);
 
   assign note_carries_ack = note_valid && !(tx_note_i.cls == CLS_CTRL &&
       (tx_note_i.kind == CTL_SYN || tx_note_i.kind == CTL_RST ||
        tx_note_i.kind == CTL_RST_ANSWER));
-  assign note_ack_later = !ack_sent_valid_q[note_session] || seq_lt(
-      ack_sent_q[note_session], tx_note_i.ack
-  );
+
+  // Compare and subtract in every session, so the noted session selects only the result
+  logic [NumSessions-1:0] note_ack_later;
+  seq_t                   note_avail     [NumSessions];
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_note
+    seq_t take;
+
+    // Data starts at snd_nxt, and a SYN or FIN at snd_nxt or one below it, so the low bit
+    // tells whether a control note moves snd_nxt
+    assign note_sel[s] = note_session == session_t'(s);
+    assign note_hit[s] = note_valid && note_sel[s];
+    assign take = note_data ? seq_t'(tx_note_i.len) :
+        seq_t'(tx_note_i.seq[0] == snd_nxt_q[s][0]);
+    assign note_avail[s] = avail_q[s] - take;
+    assign note_ack_later[s] = !ack_sent_valid_q[s] || seq_lt(ack_sent_q[s], tx_note_i.ack);
+  end
 
   // Receive window limits for the sequence check, the shift is the session's own when enabled
   logic [31:0] limit_plain_q;
@@ -155,98 +168,125 @@ module yl_tcp_state
     end
   end
 
-  // Pending header of the next receive event
-  logic      hdr_valid_q;
-  logic      hdr_valid_d;
-  rx_event_t hdr_q;
-  rx_event_t hdr_d;
+  // Pending header of the next receive event, with its session one-hot
+  logic                   hdr_valid_q;
+  logic                   hdr_valid_d;
+  rx_event_t              hdr_q;
+  rx_event_t              hdr_d;
+  logic [NumSessions-1:0] hdr_sel_q;
+  logic [NumSessions-1:0] hdr_sel_d;
+  logic [NumSessions-1:0] hdr_in_sel;
+  logic [NumSessions-1:0] evt_in_sel;
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_rx_sel
+    assign hdr_in_sel[s] = rx_hdr_i.session == session_t'(s);
+    assign evt_in_sel[s] = rx_evt_i.session == session_t'(s);
+  end
 
   always_comb begin
     hdr_valid_d = hdr_valid_q && !rx_evt_valid_i;
     hdr_d       = hdr_q;
+    hdr_sel_d   = hdr_sel_q;
     if (rx_hdr_valid_i) begin
       hdr_valid_d = 1'b1;
       hdr_d       = rx_hdr_i;
+      hdr_sel_d   = hdr_in_sel;
     end
   end
 
-  // Registered compare results and the event they belong to
-  rx_check_t check_q;
-  rx_check_t check_d;
-  logic      pre_valid_q;
-  logic      pre_valid_d;
-  logic      late_valid_q;
-  logic      late_valid_d;
-  logic      late_ok_q;
-  logic      late_ok_d;
+  // Fetched session state and the event it belongs to
+  rx_fetch_t              fetch_q;
+  rx_fetch_t              fetch_d;
+  logic [NumSessions-1:0] fetch_sel_q;
+  logic                   pre_valid_q;
+  logic                   pre_valid_d;
+  logic                   late_valid_q;
+  logic                   late_valid_d;
+  logic                   late_ok_q;
+  logic                   late_ok_d;
 
   // Select the write of this cycle
-  logic      write_late;
-  logic      write_direct;
-  logic      rx_write;
-  logic      rx_verdict_ok;
-  logic      late_now;
-  session_t  write_session;
+  logic                   write_late;
+  logic                   write_direct;
+  logic                   rx_write;
+  logic                   rx_verdict_ok;
+  logic                   late_now;
+  session_t               write_session;
 
   assign write_late = late_valid_q;
   assign write_direct = rx_evt_valid_i && pre_valid_q;
   assign rx_write = write_late || write_direct;
-  assign write_session = check_q.session;
+  assign write_session = fetch_q.hdr.session;
   assign rx_verdict_ok = write_late ? late_ok_q : (rx_evt_i.frame_ok && rx_evt_i.ip_ok &&
                                                    rx_evt_i.tcp_ok && rx_evt_i.egress_ok);
 
-  // An event whose compare is not ready takes the compare stage now
+  // An event whose fetch is not ready takes the fetch stage now
   assign late_now = rx_evt_valid_i && !pre_valid_q;
 
-  // Select the compare of this cycle
-  logic      check_valid;
-  logic      check_header;
-  rx_event_t check_source;
-  session_t  check_session;
-  logic      check_stale;
-  tcp_ctx_t  check_ctx;
-  logic      check_note_same;
+  // Select the header to fetch
+  logic                   fetch_valid;
+  logic                   fetch_header;
+  logic [NumSessions-1:0] fetch_sel;
+  logic                   fetch_stale;
 
   always_comb begin
-    check_header = !late_now && (rx_hdr_valid_i || (hdr_valid_q && !rx_evt_valid_i));
-    check_valid  = late_now || check_header;
-    if (late_now) check_source = rx_evt_i;
-    else if (rx_hdr_valid_i) check_source = rx_hdr_i;
-    else check_source = hdr_q;
-    check_session = check_source.session;
-  end
-
-  // A write of the same session lands after this read, so the header is
-  // checked again in the next cycle
-  assign check_stale = rx_write && write_session == check_session;
-
-  always_comb begin
-    check_ctx.fields   = fields_q[check_session];
-    check_ctx.snd_nxt  = snd_nxt_q[check_session];
-    check_ctx.fin_sent = fin_sent_q[check_session];
-    if (open_hit[check_session]) begin
-      check_ctx.fields   = open_fields[check_session];
-      check_ctx.snd_nxt  = sess_cfg_i[check_session].iss;
-      check_ctx.fin_sent = 1'b0;
+    fetch_header = !late_now && (rx_hdr_valid_i || (hdr_valid_q && !rx_evt_valid_i));
+    fetch_valid  = late_now || fetch_header;
+    if (late_now) begin
+      fetch_d.hdr = rx_evt_i;
+      fetch_sel   = evt_in_sel;
+    end else if (rx_hdr_valid_i) begin
+      fetch_d.hdr = rx_hdr_i;
+      fetch_sel   = hdr_in_sel;
+    end else begin
+      fetch_d.hdr = hdr_q;
+      fetch_sel   = hdr_sel_q;
     end
   end
 
-  assign check_note_same = note_moves && note_session == check_session;
+  // A write of the same session lands after this read, so the header is
+  // fetched again in the next cycle
+  assign fetch_stale = rx_write && (fetch_sel_q & fetch_sel) != '0;
 
-  yl_tcp_check u_check (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .rcv_limit_plain_i (limit_plain_q),
-      .rcv_limit_scaled_i(limit_scaled_q[check_session]),
-      .ctx_i             (check_ctx),
-      .hdr_i             (check_source),
-      .note_same_i       (check_note_same),
-      .note_seq_i        (tx_note_i.seq),
-      .note_advance_i    (note_advance),
-      .check_o           (check_d)
-  );
+  // Read the session through its one-hot select, an OPEN of this cycle in place of it
+  always_comb begin
+    tcp_ctx_t    ctx;
+    logic [31:0] limit_scaled;
+    seq_t        iss;
+    logic        opened;
+    logic        note_same;
 
-  assign pre_valid_d = check_header && !check_stale;
+    ctx          = '0;
+    limit_scaled = '0;
+    iss          = '0;
+    for (int s = 0; s < NumSessions; s++) begin
+      tcp_ctx_t session_ctx;
+      session_ctx.fields   = fields_q[s];
+      session_ctx.snd_nxt  = snd_nxt_q[s];
+      session_ctx.fin_sent = fin_sent_q[s];
+      ctx                  = ctx | (session_ctx & {$bits(tcp_ctx_t){fetch_sel[s]}});
+      limit_scaled         = limit_scaled | (limit_scaled_q[s] & {32{fetch_sel[s]}});
+      iss                  = iss | (sess_cfg_i[s].iss & {32{fetch_sel[s]}});
+    end
+
+    opened = (open_hit & fetch_sel) != '0;
+    if (opened) begin
+      ctx                 = '0;
+      ctx.fields.state    = TCP_SYN_SENT;
+      ctx.fields.snd_una  = iss;
+      ctx.fields.peer_mss = DEFAULT_PEER_MSS;
+      ctx.snd_nxt         = iss;
+    end
+
+    // A send note of this cycle counts after the event, in the usable window only
+    note_same = note_moves && (note_sel & fetch_sel) != '0;
+
+    fetch_d.ctx       = ctx;
+    fetch_d.rcv_limit = ctx.fields.wscale_ok ? limit_scaled : limit_plain_q;
+    fetch_d.nxt_after = note_same ? note_end : ctx.snd_nxt;
+  end
+
+  assign pre_valid_d = fetch_header && !fetch_stale;
   assign late_valid_d = late_now;
   assign late_ok_d = rx_evt_i.frame_ok && rx_evt_i.ip_ok && rx_evt_i.tcp_ok && rx_evt_i.egress_ok;
 
@@ -254,17 +294,23 @@ module yl_tcp_state
     if (!rst_ni) begin
       hdr_valid_q  <= 1'b0;
       hdr_q        <= '0;
+      hdr_sel_q    <= '0;
       pre_valid_q  <= 1'b0;
       late_valid_q <= 1'b0;
       late_ok_q    <= 1'b0;
-      check_q      <= '0;
+      fetch_q      <= '0;
+      fetch_sel_q  <= '0;
     end else begin
       hdr_valid_q  <= hdr_valid_d;
       hdr_q        <= hdr_d;
+      hdr_sel_q    <= hdr_sel_d;
       pre_valid_q  <= pre_valid_d;
       late_valid_q <= late_valid_d;
       late_ok_q    <= late_ok_d;
-      if (check_valid) check_q <= check_d;
+      if (fetch_valid) begin
+        fetch_q     <= fetch_d;
+        fetch_sel_q <= fetch_sel;
+      end
     end
   end
 
@@ -272,72 +318,124 @@ module yl_tcp_state
   logic [NumSessions-1:0] rx_busy;
   logic                   inj_blocked;
 
-  always_comb begin
-    for (int s = 0; s < NumSessions; s++) begin
-      rx_busy[s] = (hdr_valid_q && hdr_q.session == session_t'(s)) ||
-          (rx_hdr_valid_i && rx_hdr_i.session == session_t'(s)) ||
-          (late_now && rx_evt_i.session == session_t'(s)) ||
-          (late_valid_q && check_q.session == session_t'(s));
-    end
-  end
+  assign rx_busy = (hdr_valid_q ? hdr_sel_q : '0) | (rx_hdr_valid_i ? hdr_in_sel : '0) |
+      (late_now ? evt_in_sel : '0) | (late_valid_q ? fetch_sel_q : '0);
 
   // Select the event of the apply stage
   logic                          exec_inj;
   logic                          exec_write;
   logic                          exec_any;
+  logic                          exec_open;
   session_t                      exec_session;
+  logic        [NumSessions-1:0] exec_sel;
+  logic        [NumSessions-1:0] exec_hit;
   evt_result_t                   exec_result;
+  evt_result_t                   rx_result;
+  evt_result_t                   inj_result;
   seq_t                          exec_avail;
   logic                          exec_note_same;
+  logic                          write_nxt_low;
   seq_t                          exec_note_advance;
   logic                          inj_probe_ok;
+  rx_check_t                     check;
 
   session_t                      inj_session_q;
   session_t                      inj_session_d;
+  logic        [NumSessions-1:0] inj_sel_q;
+  logic        [NumSessions-1:0] inj_sel_d;
   logic                          inj_valid_q;
   logic                          inj_valid_d;
   inj_kind_e                     inj_kind_q;
   inj_kind_e                     inj_kind_d;
-  tcp_ctx_t                      inj_ctx_q;
-  tcp_ctx_t                      inj_ctx_d;
+  tcp_ctx_t                      inj_ctx;
   logic        [NumSessions-1:0] probe_cond;
 
-  assign inj_blocked = rx_busy[inj_session_q];
+  assign inj_blocked = (rx_busy & inj_sel_q) != '0;
   assign exec_inj = !rx_write && inj_valid_q && !inj_blocked;
   assign exec_any = rx_write || exec_inj;
   assign exec_session = rx_write ? write_session : inj_session_q;
+  assign exec_sel = rx_write ? fetch_sel_q : inj_sel_q;
 
   // An OPEN of the same session wins over the event
-  assign exec_write = exec_any && !open_hit[exec_session];
+  assign exec_open = (open_hit & exec_sel) != '0;
+  assign exec_write = exec_any && !exec_open;
+  assign exec_hit = exec_write ? exec_sel : '0;
 
   // A repeated SYN or FIN moves nothing, and it shares no low bit with snd_nxt
-  assign exec_note_same    = rx_write && note_session == write_session &&
-      (note_data || ((note_syn || note_fin) && tx_note_i.seq[0] == snd_nxt_q[note_session][0]));
+  always_comb begin
+    write_nxt_low = 1'b0;
+    for (int s = 0; s < NumSessions; s++) begin
+      write_nxt_low = write_nxt_low | (snd_nxt_q[s][0] & fetch_sel_q[s]);
+    end
+  end
+
+  assign exec_note_same = (note_sel & fetch_sel_q) != '0 &&
+      (note_data || ((note_syn || note_fin) && tx_note_i.seq[0] == write_nxt_low));
   assign exec_note_advance = exec_note_same ? seq_t'(note_advance) : '0;
-  assign inj_probe_ok = probe_cond[inj_session_q];
+
+  yl_tcp_check u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fetch_i       (fetch_q),
+      .note_advance_i(exec_note_advance),
+      .check_o       (check)
+  );
+
+  // Read the injected session through its one-hot select
+  always_comb begin
+    inj_ctx      = '0;
+    inj_probe_ok = 1'b0;
+    for (int s = 0; s < NumSessions; s++) begin
+      tcp_ctx_t session_ctx;
+      session_ctx.fields   = fields_q[s];
+      session_ctx.snd_nxt  = snd_nxt_q[s];
+      session_ctx.fin_sent = fin_sent_q[s];
+      inj_ctx              = inj_ctx | (session_ctx & {$bits(tcp_ctx_t){inj_sel_q[s]}});
+      inj_probe_ok         = inj_probe_ok | (probe_cond[s] & inj_sel_q[s]);
+    end
+  end
 
   yl_tcp_event u_event (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .rx_valid_i    (rx_write),
-      .check_i       (check_q),
+      .check_i       (check),
       .verdict_ok_i  (rx_verdict_ok),
-      .inj_valid_i   (exec_inj),
       .inj_kind_i    (inj_kind_q),
-      .inj_ctx_i     (inj_ctx_q),
+      .inj_ctx_i     (inj_ctx),
       .inj_probe_ok_i(inj_probe_ok),
-      .note_advance_i(exec_note_advance),
-      .result_o      (exec_result),
+      .rx_result_o   (rx_result),
+      .inj_result_o  (inj_result),
       .avail_o       (exec_avail)
   );
+
+  assign exec_result = rx_write ? rx_result : inj_result;
+
+  // The peer MSS changes only with an accepted SYN-ACK, so its minimum is taken ahead
+  logic        [15:0] fetch_mss;
+  logic        [15:0] fetch_cfg_mss;
+  logic        [15:0] fetch_eff_mss;
+  logic               mss_taken;
+
+  always_comb begin
+    fetch_cfg_mss = '0;
+    for (int s = 0; s < NumSessions; s++) begin
+      fetch_cfg_mss = fetch_cfg_mss | (sess_cfg_i[s].mss & {16{fetch_sel_q[s]}});
+    end
+  end
+
+  assign fetch_mss = fetch_q.hdr.mss_valid ? fetch_q.hdr.mss : DEFAULT_PEER_MSS;
+  assign fetch_eff_mss = fetch_mss < fetch_cfg_mss ? fetch_mss : fetch_cfg_mss;
+  assign mss_taken = rx_write && rx_result.evt_valid && rx_result.evt_code == EVT_ESTABLISHED;
 
   // Next session fields, one writer per field
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
-      logic exec_here;
-      logic note_here;
-      exec_here   = exec_write && exec_session == session_t'(s);
-      note_here   = note_valid && note_session == session_t'(s);
+      logic        exec_here;
+      logic        note_here;
+      logic [15:0] peer_mss;
+      exec_here   = exec_hit[s];
+      note_here   = note_hit[s];
 
       // Event pipeline
       fields_d[s] = fields_q[s];
@@ -358,7 +456,7 @@ module yl_tcp_state
       end else if (note_here) begin
         if (note_moves) snd_nxt_d[s] = note_end;
         if (note_fin) fin_sent_d[s] = 1'b1;
-        if (note_carries_ack && note_ack_later) begin
+        if (note_carries_ack && note_ack_later[s]) begin
           ack_sent_d[s]       = tx_note_i.ack;
           ack_sent_valid_d[s] = 1'b1;
         end
@@ -399,18 +497,21 @@ module yl_tcp_state
       avail_d[s] = avail_q[s];
       if (open_hit[s]) avail_d[s] = '0;
       else if (exec_here && rx_write) avail_d[s] = exec_avail;
-      else if (note_here && note_moves) avail_d[s] = note_avail;
+      else if (note_here && note_moves) avail_d[s] = note_avail[s];
 
-      eff_mss_d[s] = fields_d[s].peer_mss < sess_cfg_i[s].mss ?
-          fields_d[s].peer_mss : sess_cfg_i[s].mss;
+      // Effective MSS
+      peer_mss = open_hit[s] ? DEFAULT_PEER_MSS : fields_q[s].peer_mss;
+      eff_mss_d[s] = peer_mss < sess_cfg_i[s].mss ? peer_mss : sess_cfg_i[s].mss;
+      if (!open_hit[s] && exec_here && mss_taken) eff_mss_d[s] = fetch_eff_mss;
     end
   end
 
   // Pending work
-  logic      [NUM_INJ-1:0] pend_set   [NumSessions];
-  logic      [NUM_INJ-1:0] pend_clear [NumSessions];
-  logic      [NUM_INJ-1:0] pend_live  [NumSessions];
-  logic      [NUM_INJ-1:0] ack_discard[NumSessions];
+  logic      [NUM_INJ-1:0] pend_set    [NumSessions];
+  logic      [NUM_INJ-1:0] pend_clear  [NumSessions];
+  logic      [NUM_INJ-1:0] pend_live   [NumSessions];
+  logic      [NUM_INJ-1:0] ack_discard [NumSessions];
+  logic      [NUM_INJ-1:0] wait_discard[NumSessions];
   ack_note_t               ack_note_q;
 
   always_comb begin
@@ -429,23 +530,24 @@ module yl_tcp_state
         pend_set[s][INJ_CLOSE] = cmd_i.op == CMD_CLOSE;
         pend_set[s][INJ_ABORT] = cmd_i.op == CMD_ABORT;
       end
-      if (note_fin && note_session == session_t'(s)) pend_set[s][INJ_FIN_SENT] = 1'b1;
-      if (exec_inj && inj_session_q == session_t'(s)) pend_clear[s][inj_kind_q] = 1'b1;
-
-      // An ACK that moves snd_una restarts the timer, so drop its expiries
-      ack_discard[s] = '0;
-      if (exec_write && exec_session == session_t'(s) && exec_result.advanced) begin
-        ack_discard[s][INJ_RTO]   = 1'b1;
-        ack_discard[s][INJ_LIMIT] = 1'b1;
-      end
+      if (note_fin && note_sel[s]) pend_set[s][INJ_FIN_SENT] = 1'b1;
+      if (exec_inj && inj_sel_q[s]) pend_clear[s][inj_kind_q] = 1'b1;
 
       // Drop a TIME_WAIT expiry met by a repeated FIN. The timer unit sees the restart a
       // cycle later, so an expiry it hands over in that cycle is dropped here as well.
-      if ((exec_write && exec_session == session_t'(s) && exec_result.wait_restart) ||
-          (ack_note_q.valid && ack_note_q.session == session_t'(s) && !ack_note_q.advanced &&
-           !ack_note_q.dup3)) begin
-        ack_discard[s][INJ_TIME_WAIT] = 1'b1;
+      wait_discard[s] = '0;
+      if (ack_note_q.valid && ack_note_q.session == session_t'(s) && !ack_note_q.advanced &&
+          !ack_note_q.dup3) begin
+        wait_discard[s][INJ_TIME_WAIT] = 1'b1;
       end
+
+      // An ACK that moves snd_una restarts the timer, so drop its expiries
+      ack_discard[s] = wait_discard[s];
+      if (exec_hit[s] && exec_result.advanced) begin
+        ack_discard[s][INJ_RTO]   = 1'b1;
+        ack_discard[s][INJ_LIMIT] = 1'b1;
+      end
+      if (exec_hit[s] && exec_result.wait_restart) ack_discard[s][INJ_TIME_WAIT] = 1'b1;
 
       // A repeated request merges with the one being retired
       pend_live[s] = pend_q[s] & ~pend_clear[s] & ~ack_discard[s];
@@ -454,70 +556,74 @@ module yl_tcp_state
   end
 
   // Pick the next injection round-robin over sessions
+  // Only a receive event discards pending work in its own cycle, and its session is held, so
+  // the pick reads the registered bits. It is made twice, with and without the work being
+  // retired, and the retirement selects one late.
   session_t                    rr_q;
   session_t                    rr_d;
-  logic      [NumSessions-1:0] pend_any;
-  logic                        pick_found;
-  session_t                    pick_session;
-  inj_kind_e                   pick_kind;
+  logic                        pick_found  [2];
+  session_t                    pick_session[2];
+  inj_kind_e                   pick_kind   [2];
 
   always_comb begin
-    logic found_upper;
-    session_t upper_session;
-    logic found_any;
-    session_t any_session;
-    found_upper   = 1'b0;
-    upper_session = '0;
-    found_any     = 1'b0;
-    any_session   = '0;
-    for (int s = NumSessions - 1; s >= 0; s--) begin
-      pend_any[s] = |pend_live[s] && !rx_busy[s];
-      if (pend_any[s]) begin
-        found_any   = 1'b1;
-        any_session = session_t'(s);
-        if (session_t'(s) >= rr_q) begin
-          found_upper   = 1'b1;
-          upper_session = session_t'(s);
+    for (int v = 0; v < 2; v++) begin
+      logic     [NUM_INJ-1:0] pend_pick[NumSessions];
+      logic                   found_upper;
+      session_t               upper_session;
+      logic                   found_any;
+      session_t               any_session;
+      found_upper   = 1'b0;
+      upper_session = '0;
+      found_any     = 1'b0;
+      any_session   = '0;
+      for (int s = NumSessions - 1; s >= 0; s--) begin
+        pend_pick[s] = pend_q[s] & ~wait_discard[s];
+        if (v == 1 && inj_valid_q && inj_sel_q[s]) pend_pick[s][inj_kind_q] = 1'b0;
+        if (pend_pick[s] != '0 && !rx_busy[s]) begin
+          found_any   = 1'b1;
+          any_session = session_t'(s);
+          if (session_t'(s) >= rr_q) begin
+            found_upper   = 1'b1;
+            upper_session = session_t'(s);
+          end
         end
       end
-    end
-    pick_found   = found_any;
-    pick_session = found_upper ? upper_session : any_session;
-    pick_kind    = INJ_PROBE;
-    for (int k = NUM_INJ - 1; k >= 0; k--) begin
-      if (pend_live[pick_session][k]) pick_kind = inj_kind_e'(k);
+      pick_found[v]   = found_any;
+      pick_session[v] = found_upper ? upper_session : any_session;
+      pick_kind[v]    = INJ_PROBE;
+      for (int k = NUM_INJ - 1; k >= 0; k--) begin
+        if (pend_pick[pick_session[v]][k]) pick_kind[v] = inj_kind_e'(k);
+      end
     end
   end
 
-  // Load the injection context, forwarded from the writes of this edge
+  // Load the next injection
   always_comb begin
-    logic retry;
+    logic     retry;
+    logic     found;
+    session_t session;
 
     // Retry an injection that a receive event displaced
-    retry = inj_valid_q && !exec_inj && !inj_blocked && !open_hit[inj_session_q] &&
-        !ack_discard[inj_session_q][inj_kind_q];
+    retry = inj_valid_q && !exec_inj && !inj_blocked && (open_hit & inj_sel_q) == '0 &&
+        !wait_discard[inj_session_q][inj_kind_q];
+    found   = exec_inj ? pick_found[1] : pick_found[0];
+    session = exec_inj ? pick_session[1] : pick_session[0];
     if (retry) begin
       inj_session_d = inj_session_q;
       inj_kind_d    = inj_kind_q;
       inj_valid_d   = 1'b1;
       rr_d          = rr_q;
     end else begin
-      inj_session_d = pick_session;
-      inj_kind_d    = pick_kind;
-      inj_valid_d   = pick_found && !open_hit[pick_session];
+      inj_session_d = session;
+      inj_kind_d    = exec_inj ? pick_kind[1] : pick_kind[0];
+      inj_valid_d   = found && !open_hit[session];
       rr_d          = rr_q;
-      if (pick_found) begin
-        rr_d = (int'(pick_session) + 1 >= NumSessions) ? '0 : pick_session + session_t'(1);
+      if (found) begin
+        rr_d = (int'(session) + 1 >= NumSessions) ? '0 : session + session_t'(1);
       end
     end
-
-    inj_ctx_d.fields   = fields_q[inj_session_d];
-    inj_ctx_d.snd_nxt  = snd_nxt_q[inj_session_d];
-    inj_ctx_d.fin_sent = fin_sent_q[inj_session_d];
-    if (exec_write && exec_session == inj_session_d) inj_ctx_d.fields = exec_result.fields;
-    if (note_valid && note_session == inj_session_d) begin
-      if (note_moves) inj_ctx_d.snd_nxt = note_end;
-      if (note_fin) inj_ctx_d.fin_sent = 1'b1;
+    for (int s = 0; s < NumSessions; s++) begin
+      inj_sel_d[s] = inj_session_d == session_t'(s);
     end
   end
 
@@ -540,10 +646,9 @@ module yl_tcp_state
       if (wnd_refusal_i.valid && wnd_refusal_i.session == session_t'(s) && !stale) begin
         wnd_refused_d[s] = 1'b1;
       end
-      if (open_hit[s] || (wnd_moved && exec_session == session_t'(s))) wnd_refused_d[s] = 1'b0;
+      if (open_hit[s] || (wnd_moved && exec_sel[s])) wnd_refused_d[s] = 1'b0;
     end
   end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wnd_refused_q       <= '0;
@@ -606,14 +711,14 @@ module yl_tcp_state
     if (!rst_ni) begin
       inj_valid_q   <= 1'b0;
       inj_session_q <= '0;
+      inj_sel_q     <= '0;
       inj_kind_q    <= INJ_ABORT;
-      inj_ctx_q     <= '0;
       rr_q          <= '0;
     end else begin
       inj_valid_q   <= inj_valid_d;
       inj_session_q <= inj_session_d;
+      inj_sel_q     <= inj_sel_d;
       inj_kind_q    <= inj_kind_d;
-      inj_ctx_q     <= inj_ctx_d;
       rr_q          <= rr_d;
     end
   end
@@ -630,7 +735,7 @@ module yl_tcp_state
       kill_q     <= '0;
       evt_q      <= '0;
     end else begin
-      verdict_q.valid <= rx_write && check_q.has_payload;
+      verdict_q.valid <= rx_write && fetch_q.hdr.has_payload;
       verdict_q.good <= rx_write && exec_result.accepted && rx_verdict_ok;
 
       // Neither bit set restarts the TIME_WAIT timer
@@ -742,17 +847,19 @@ module yl_tcp_state
       clk_i, rst_ni)
   `YL_ASSERT_NEVER(a_late_event_collides,
                    late_now && write_late && write_session == rx_evt_i.session, clk_i, rst_ni)
-  `YL_ASSERT(a_check_current,
-             rx_write |-> check_q.ctx.fields == fields_q[write_session] || open_hit[write_session],
+  `YL_ASSERT(a_fetch_current,
+             rx_write |-> fetch_q.ctx.fields == fields_q[write_session] || open_hit[write_session],
              clk_i, rst_ni)
   `YL_ASSERT(
       a_control_note_in_place,
       note_syn || note_fin |-> tx_note_i.seq == snd_nxt_q[note_session] || tx_note_i.seq + seq_t'(1) == snd_nxt_q[note_session],
       clk_i, rst_ni)
-  `YL_ASSERT(
-      a_inj_context_current,
-      inj_valid_q |-> inj_ctx_q.fields == fields_q[inj_session_q] && inj_ctx_q.snd_nxt == snd_nxt_q[inj_session_q] && inj_ctx_q.fin_sent == fin_sent_q[inj_session_q],
-      clk_i, rst_ni)
+  `YL_ASSERT(a_header_select, hdr_valid_q |-> hdr_sel_q == NumSessions'(1) << hdr_q.session, clk_i,
+             rst_ni)
+  `YL_ASSERT(a_fetch_select, pre_valid_q || late_valid_q |-> fetch_sel_q == NumSessions'(1) << write_session,
+             clk_i, rst_ni)
+  `YL_ASSERT(a_inj_select, inj_valid_q |-> inj_sel_q == NumSessions'(1) << inj_session_q, clk_i,
+             rst_ni)
   `YL_ASSERT_KNOWN(a_event_known, {verdict_o.valid, ack_note_o.valid, kill_o.valid, evt_o.valid},
                    clk_i, rst_ni)
 
