@@ -383,56 +383,43 @@ module tcp_state_formal
   end
 
   // Strengthen the induction with the state inside the unit
-  seq_t check_ack_offset;
-  seq_t check_nxt_minus_ack;
+  seq_t fetch_nxt_minus_ack;
 
-  assign check_ack_offset    = u_dut.check_q.ack - u_dut.check_q.ctx.fields.snd_una;
-  assign check_nxt_minus_ack = u_dut.check_q.ctx.snd_nxt - u_dut.check_q.ack;
+  assign fetch_nxt_minus_ack = u_dut.fetch_q.ctx.snd_nxt - u_dut.fetch_q.hdr.ack;
 
   always_comb begin
     if (rst_ni) begin
 `ifdef ACK_CHECK
       assert (u_dut.hdr_valid_q == hdr_pending_q);
-      if (hdr_pending_q) assert (u_dut.hdr_q == hdr_q);
+      if (hdr_pending_q) begin
+        assert (u_dut.hdr_q == hdr_q);
+        assert (u_dut.hdr_sel_q == NumSessions'(1) << hdr_q.session);
+      end
 
-      // A compare waiting for its write, and an injection waiting for its slot, hold the
-      // current fields of their session
+      // A fetch waiting for its write holds the current fields of its session
       assert (!(u_dut.pre_valid_q && u_dut.late_valid_q));
       if (u_dut.late_valid_q) assert (evt_prev_q);
       if (beyond_q != '0) assert (evt_prev_q);
       if (beyond_old_q != '0) assert (!evt_prev_q);
       if (u_dut.late_valid_q) begin
-        assert (beyond_q[u_dut.check_q.session] == u_dut.check_q.ack_beyond_nxt);
+        assert (beyond_q[u_dut.fetch_q.hdr.session] == fetch_nxt_minus_ack[31]);
       end
       if (u_dut.pre_valid_q) begin
-        assert (hdr_pending_q && u_dut.check_q.session == hdr_q.session);
-        assert (u_dut.check_q.ack == hdr_q.ack);
+        assert (hdr_pending_q && u_dut.fetch_q.hdr.session == hdr_q.session);
+        assert (u_dut.fetch_q.hdr.ack == hdr_q.ack);
       end
       if (u_dut.pre_valid_q || u_dut.late_valid_q) begin
-        assert (u_dut.check_q.ack_beyond_nxt == check_nxt_minus_ack[31]);
-        assert (u_dut.check_q.ack_from_una == !check_ack_offset[31]);
-        assert (u_dut.check_q.ack_above_una == (!check_ack_offset[31] && check_ack_offset != '0));
-        assert (u_dut.check_q.ack_syn_ok
-                == (u_dut.check_q.ack == u_dut.check_q.ctx.fields.snd_una + seq_t'(1)));
-        assert (u_dut.check_q.ack_eq_nxt == (u_dut.check_q.ack == u_dut.check_q.ctx.snd_nxt));
-        assert (u_dut.check_q.una_eq_nxt
-                == (u_dut.check_q.ctx.fields.snd_una == u_dut.check_q.ctx.snd_nxt));
-        assert (u_dut.check_q.ctx.fields == u_dut.fields_q[u_dut.check_q.session]);
-        if (u_dut.check_q.ctx.fin_sent) assert (u_dut.fin_sent_q[u_dut.check_q.session]);
-        assert (u_dut.check_q.ctx.snd_nxt - u_dut.check_q.ctx.fields.snd_una
-                <= u_dut.snd_nxt_q[u_dut.check_q.session] - u_dut.check_q.ctx.fields.snd_una);
+        assert (u_dut.fetch_q.hdr.session < session_t'(NumSessions));
+        assert (u_dut.fetch_sel_q == NumSessions'(1) << u_dut.fetch_q.hdr.session);
+        assert (u_dut.fetch_q.ctx.fields == u_dut.fields_q[u_dut.fetch_q.hdr.session]);
+        if (u_dut.fetch_q.ctx.fin_sent) assert (u_dut.fin_sent_q[u_dut.fetch_q.hdr.session]);
+        assert (u_dut.fetch_q.ctx.snd_nxt - u_dut.fetch_q.ctx.fields.snd_una
+                <= u_dut.snd_nxt_q[u_dut.fetch_q.hdr.session] - u_dut.fetch_q.ctx.fields.snd_una);
       end
       assert (u_dut.inj_session_q < session_t'(NumSessions));
       assert (u_dut.rr_q < session_t'(NumSessions));
-      if (u_dut.pre_valid_q || u_dut.late_valid_q) begin
-        assert (u_dut.check_q.session < session_t'(NumSessions));
-      end
       if (hdr_pending_q) assert (hdr_q.session < session_t'(NumSessions));
-      if (u_dut.inj_valid_q) begin
-        assert (u_dut.inj_ctx_q.fields == u_dut.fields_q[u_dut.inj_session_q]);
-        assert (u_dut.inj_ctx_q.snd_nxt == u_dut.snd_nxt_q[u_dut.inj_session_q]);
-        assert (u_dut.inj_ctx_q.fin_sent == u_dut.fin_sent_q[u_dut.inj_session_q]);
-      end
+      if (u_dut.inj_valid_q) assert (u_dut.inj_sel_q == NumSessions'(1) << u_dut.inj_session_q);
 `endif
 
       for (int s = 0; s < NumSessions; s++) begin
