@@ -3,9 +3,9 @@ Session state unit
 
 ``yl_tcp_state`` keeps the TCP state of all 32 sessions in flops and applies
 the rules of :doc:`tcp` to them. It is built from four files:
-``yl_tcp_pkg`` (types), ``yl_tcp_check`` (the compare stage),
-``yl_tcp_event`` (the apply stage) and ``yl_tcp_state`` (session registers,
-ports, pending work, published state). Each field has one writer, so
+``yl_tcp_pkg`` (types), ``yl_tcp_check`` (the compares of a receive
+event), ``yl_tcp_event`` (the decisions) and ``yl_tcp_state`` (session
+registers, fetch and write stages, ports, pending work, published state). Each field has one writer, so
 requests that meet on one session in one cycle are settled by which value a
 reader sees, not by merging two writes.
 
@@ -135,10 +135,11 @@ Timer expiries, CLOSE, ABORT and FIN send notes only set a pending bit of
 their session, and the pending logic injects them in cycles without a
 receive event write.
 
-A receive event passes two stages. The compare stage reads the session and
-computes every subtract and compare the rules need. The apply stage makes
-the decisions of :doc:`tcp` from those results and the verdict bits and
-writes the session. Each stage holds at most one 32-bit add or compare.
+A receive event passes two stages. The fetch stage reads the session's
+registers into the fetch register ``fetch_q``. The write stage computes every
+subtract and compare the rules need from ``fetch_q``, makes the decisions of
+:doc:`tcp` from those results and the verdict bits, and writes the session.
+Each stage holds one level of 32-bit adds and compares.
 
 .. list-table::
    :header-rows: 1
@@ -147,62 +148,87 @@ writes the session. Each stage holds at most one 32-bit add or compare.
    * - Stage
      - Work
      - Reads and writes
-   * - Compare
+   * - Fetch
      - Runs on the header in every cycle from ``rx_hdr_valid_i`` until the
-       event arrives, so its result is never older than one cycle. Computes
-       ``seq - rcv_nxt`` and its window test, ``ack - snd_una``,
-       ``snd_nxt - ack``, the ``snd_wl1`` and ``snd_wl2`` tests, the
-       ``rcv_nxt`` sums and the three usable window candidates side by side.
-     - reads the session's fields, ``snd_nxt`` and FIN sent through a 32-way
-       multiplexer, writes the compare register ``check_q``
-   * - Apply
-     - Applies the event in ``yl_tcp_event``: the decision tree of
-       :doc:`tcp`, the verdict bits, and the window candidate less a send
-       note of the same cycle.
-     - reads ``check_q`` and the verdict bits of ``rx_evt_i``, writes the
+       event arrives, so its result is never older than one cycle. Notes
+       where a send note of the same session in this cycle leaves
+       ``snd_nxt``.
+     - reads the session's fields, ``snd_nxt``, FIN sent and receive window
+       limit through a one-hot select, writes ``fetch_q``
+   * - Write
+     - Computes ``seq - rcv_nxt`` and its window test, ``ack - snd_una``,
+       ``snd_nxt - ack``, the ``snd_wnd`` update tests, the ``rcv_nxt``
+       sums and the three usable window candidates less the send notes in
+       ``yl_tcp_check``, then applies the event in ``yl_tcp_event``.
+     - reads ``fetch_q`` and the verdict bits of ``rx_evt_i``, writes the
        event pipeline fields, the request toggles, the usable window and
        the registered outputs
    * - Inject
      - Picks the next injection round-robin over sessions, then applies it
-       one cycle later in ``yl_tcp_event`` from its own context register.
-     - reads the pending bits and the session, writes the same fields as
-       the apply stage
+       one cycle later in ``yl_tcp_event``.
+     - reads the pending bits, then the session registers through a one-hot
+       select, writes the same fields as the write stage
 
-An event is written in the cycle it arrives when the compare stage ran on
-its header in the cycle before. Otherwise (no header, or a header checked
-too late) the event is late: it takes the compare stage in its own cycle
-and is written one cycle later. A late event holds the compare stage, so an
-event in the next cycle is late as well.
+An event is written in the cycle it arrives when the fetch stage ran on its
+header in the cycle before. Otherwise (no header, or a header fetched too
+late) the event is late: it takes the fetch stage in its own cycle and is
+written one cycle later. A late event holds the fetch stage, so an event in
+the next cycle is late as well.
+
+Timing structure
+~~~~~~~~~~~~~~~~
+
+The inputs of the unit come late in the cycle, so no input selects a session
+through a wide multiplexer ahead of an add:
+
+* The header's session is decoded to a one-hot select as it arrives and is
+  registered with the header. The fetch stage reads through that select, or
+  through the decoded session of a header or late event of the same cycle,
+  and registers the fields without any add.
+* The write stage computes both outcomes of a receive event from registers,
+  one for good verdict bits and one for a dropped segment, and
+  ``rx_evt_valid_i`` and the verdict bits only pick between them and enable
+  the write.
+* Every session compares its own ``ack_sent`` with the ACK of a send note and
+  subtracts the note's length from its own usable window, so
+  ``tx_note_i`` only selects which session takes the result.
+* Injected work reads the session registers in the cycle it is applied,
+  through a one-hot select registered at the pick. Work picked in one cycle
+  therefore sees a send note of that cycle without a bypass.
+* The pick reads the registered pending bits. Only a receive event discards
+  pending work in its own cycle, and its session is held from the pick
+  anyway. The pick is made twice, with and without the work being retired
+  in the cycle, and the retirement selects one of the two at the end.
 
 Bypass rules
 ~~~~~~~~~~~~
 
-The compare stage reads the session registers, which hold every write up to
-the previous edge. Writes of the cycle of the compare itself are handled as
+The fetch stage reads the session registers, which hold every write up to
+the previous edge. Writes of the cycle of the fetch itself are handled as
 follows:
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
-   * - Write in the compare cycle
+   * - Write in the fetch cycle
      - Handling
    * - a receive event of the same session
-     - the result is marked stale and the header is checked again in the next
+     - the result is marked stale and the header is fetched again in the next
        cycle. An event in that next cycle is late
    * - injected work of the same session
      - cannot happen. An injection is held while its session has a header
        waiting, arriving, or a late event, and is not retired
    * - OPEN of the same session
-     - the compare reads the OPEN initial values. An OPEN in the write cycle
+     - the fetch reads the OPEN initial values. An OPEN in the write cycle
        wins and the event writes nothing
    * - send note of the same session
      - counted after the event, together with a note of the write cycle (see
        below). The usable window candidates already take it off
    * - commit
-     - none needed, the compare does not read the commit tail
+     - none needed, the fetch does not read the commit tail
 
-A send note of the event's session in the compare cycle or in the write
+A send note of the event's session in the fetch cycle or in the write
 cycle counts after the event. The event sees ``snd_nxt`` and the FIN sent
 flag as they were before such a note, and the written usable window
 includes the note. For an event written in its own cycle these are the
@@ -248,10 +274,10 @@ Count the cycle in which the last FCS byte is on ``xgmii_rxd_i`` as cycle 0.
    * - 1
      - input register of ``yl_mac_rx``
    * - 2 to 3
-     - FCS and TCP checksum folded in ``yl_rx_parse``, header compared in
+     - FCS and TCP checksum folded in ``yl_rx_parse``, header fetched in
        ``yl_tcp_state`` by cycle 3
    * - 4
-     - ``rx_evt_i`` valid, apply stage writes the session
+     - ``rx_evt_i`` valid, write stage compares and writes the session
    * - 5
      - ``status_o`` and ``data_req_o`` show the new window
    * - 6
@@ -259,11 +285,13 @@ Count the cycle in which the last FCS byte is on ``xgmii_rxd_i`` as cycle 0.
 
 A late event moves cycles 5 and 6 to 6 and 7. ``data_req_o`` is one compare
 of ``unsent_len_i`` against the registered usable window. The usable window
-is kept as a signed register. It is rewritten by the apply stage for every
-receive event and otherwise by a send note that moves ``snd_nxt``, as
-``window + snd_nxt - (seq + length)``. A repeated SYN or FIN note sits one
-below ``snd_nxt``, so this leaves both unchanged. A negative value means that
-the peer shrank its window and no segment fits.
+is kept as a signed register. It is rewritten by the write stage for every
+receive event and otherwise by a send note that moves ``snd_nxt``. A data
+note takes its length off, and a SYN or FIN note at ``snd_nxt`` takes one
+off. A repeated SYN or FIN note sits one below ``snd_nxt`` and leaves both
+unchanged. The low bit of the note's sequence number against that of
+``snd_nxt`` tells the two apart. A negative value means that the peer shrank
+its window and no segment fits.
 
 Published state and requests
 ----------------------------
@@ -413,4 +441,11 @@ receive event must appear in exactly the cycle the rules give.
      - counterexamples of the pipeline model (see :doc:`model`)
    * - ``syn_note_beside_synack``
      - a repeated SYN note in the cycle in which the SYN-ACK is written
+   * - ``fetch_hazards``
+     - two events of one session in consecutive cycles with a data note
+       beside the first (the second late and fetched after the note), data
+       notes in the fetch and the write cycle, a header in the cycle of an
+       OPEN of its session, an RTO expiry with the SYN note in its pick cycle,
+       an RTO expiry displaced by another session's event with the FIN note
+       in that cycle, and an ABORT between a header and its event
 

@@ -659,6 +659,9 @@ module tb_tcp_state;
     tcp_model            model;
     environment          env;
 
+    // A directed test that sets this applies expiries and commands to the reference itself
+    logic                hold_work = 1'b0;
+
     // Header and write timing of receive events
     logic                hdr_pending;
     int                  hdr_cycle;
@@ -890,13 +893,13 @@ module tb_tcp_state;
           model.sess[in.tmr.session].wait_restart_at >= now - 1 &&
           model.sess[in.tmr.session].wait_restart_at <= now) begin
         env.count_wait_dropped++;
-      end else if (in.tmr.valid) begin
+      end else if (in.tmr.valid && !hold_work) begin
         model.timer(int'(in.tmr.session), in.tmr.kind, now + env.settle_cycles, cur_unsent_valid[in.tmr.session],
                     cur_unsent_len[in.tmr.session]);
         env.settle(int'(in.tmr.session));
       end
       if (in.refusal.valid) model.window_refused(int'(in.refusal.session), now);
-      if (in.cmd.valid) begin
+      if (in.cmd.valid && !(hold_work && in.cmd.op != CMD_OPEN)) begin
         int s = int'(in.cmd.session);
         case (in.cmd.op)
           CMD_OPEN: begin
@@ -1699,6 +1702,177 @@ module tb_tcp_state;
       expect_true(vif.status[s].snd_una == model.sess[s].nxt, "ACK of the newest data accepted");
     endtask
 
+    // Hazards of the fetch register and of injected work read from the session registers
+    task test_fetch_hazards();
+      int        s = 3;
+      int        t = 4;
+      cycle_in_t in;
+      rx_event_t first;
+      rx_event_t second;
+      seq_t      nxt;
+
+      $display("fetch_hazards: events of one session in consecutive cycles, a data note between");
+      establish(s, 32'h0c00_0000, 16'd8000, 0, 0);
+      commit(s, 300);
+      serve(s);
+      commit(s, 200);
+      idle(1);
+      nxt    = vif.status[s].snd_nxt;
+      first  = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, nxt, 16'd1000, 0);
+      second = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, nxt + 200, 16'd2000, 0);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(first);
+      step(in);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = first;
+      in.hdr_valid = 1;
+      in.hdr = header_of(second);
+      in.note = make_note(s, CLS_DATA, CTL_ACK, nxt, 200, model.sess[s].rcv);
+      step(in);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = second;
+      step(in);
+      expect_true(late_at.exists(cycle_count) && late_at[cycle_count] == s,
+                  "second event late behind a write of its session");
+      idle(1);
+      expect_true(vif.status[s].snd_una == nxt && vif.status[s].snd_wnd == 32'd1000,
+                  "first event written alone");
+      idle(1);
+      expect_true(vif.status[s].snd_una == nxt + 200 && vif.status[s].snd_wnd == 32'd2000,
+                  "second event fetched after the note and the first write");
+
+      $display("fetch_hazards: data notes in the fetch cycle and in the write cycle");
+      commit(s, 100);
+      commit(s, 50);
+      idle(1);
+      nxt   = vif.status[s].snd_nxt;
+      first = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, nxt, 16'd400, 0);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(first);
+      in.note = make_note(s, CLS_DATA, CTL_ACK, nxt, 100, model.sess[s].rcv);
+      step(in);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = first;
+      in.note = make_note(s, CLS_DATA, CTL_ACK, nxt + 100, 50, model.sess[s].rcv);
+      step(in);
+      idle(1);
+      expect_true(vif.status[s].snd_una == nxt && vif.status[s].snd_nxt == nxt + 150,
+                  "both notes count after the event");
+      commit(s, 260);
+      idle(1);
+      expect_true(!vif.data_req[s], "260 bytes do not fit the window less both notes");
+
+      $display("fetch_hazards: header in the cycle of an OPEN of its session");
+      send_cmd(t, CMD_ABORT);
+      idle(env.settle_cycles);
+      first = segment(t, flags_of(1, 0, 0, 0), 32'h1234_0000, vif.sess_cfg[t].iss + 7, 16'd100, 0);
+      in = idle_in();
+      in.cmd = '{valid: 1, op: CMD_OPEN, session: session_t'(t)};
+      in.hdr_valid = 1;
+      in.hdr = header_of(first);
+      step(in);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = first;
+      step(in);
+      idle(1);
+      expect_true(vif.rst_answer[t] && vif.ctl_req[t] && vif.ctl_kind[t] == CTL_RST,
+                  "event applied in SYN_SENT, answered with an RST");
+      serve(t);
+      idle(1);
+
+      $display("fetch_hazards: RTO expiry with the SYN note in its pick cycle");
+      hold_work = 1;
+      send_cmd(t, CMD_ABORT);
+      model.abort(t, cycle_count + env.settle_cycles);
+      env.settle(t);
+      idle(env.settle_cycles);
+      send_cmd(t, CMD_OPEN);
+      idle(1);
+      in = idle_in();
+      in.tmr = '{valid: 1, kind: TMR_RTO, session: session_t'(t)};
+      step(in);
+      env.settle(t);
+      send_note(make_note(t, CLS_CTRL, CTL_SYN, vif.sess_cfg[t].iss, '0, '0));
+      idle(1);
+      model.timer(t, TMR_RTO, cycle_count + env.settle_cycles, 0, '0);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[t] && vif.ctl_kind[t] == CTL_SYN, "SYN requested again");
+      serve(t);
+      idle(1);
+
+      $display("fetch_hazards: RTO expiry displaced by an event, the FIN note in between");
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, vif.status[s].snd_nxt,
+                      16'd8000, 0));
+      idle(1);
+      serve(s);
+      idle(1);
+      send_cmd(s, CMD_CLOSE);
+      model.close(s, cycle_count + env.settle_cycles);
+      env.settle(s);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN requested");
+      first = segment(t, flags_of(0, 0, 0, 0), 32'h1234_0000, '0, 16'd100, 0);
+      send_timer(s, TMR_RTO);
+      env.settle(s);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(first);
+      step(in);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = first;
+      in.note = make_note(s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0,
+                          vif.status[s].rcv_nxt);
+      step(in);
+      step(idle_in());
+      model.timer(s, TMR_RTO, cycle_count + env.settle_cycles, 0, '0);
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].state == TCP_FIN_WAIT_1 && vif.ctl_req[s] &&
+                  vif.ctl_kind[s] == CTL_FIN, "FIN requested again");
+      serve(s);
+      idle(1);
+
+      $display("fetch_hazards: ABORT between a header and its event waits for the event");
+      send_cmd(t, CMD_ABORT);
+      model.abort(t, cycle_count + env.settle_cycles);
+      env.settle(t);
+      idle(env.settle_cycles);
+      serve(t);
+      idle(1);
+      hold_work = 0;
+      establish(t, 32'h0d00_0000, 16'd8000, 0, 0);
+      commit(t, 64);
+      serve(t);
+      idle(1);
+      hold_work = 1;
+      nxt = vif.status[t].snd_nxt;
+      first = segment(t, flags_of(1, 0, 0, 0), model.sess[t].rcv, nxt, 16'd8000, 0);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(first);
+      step(in);
+      send_cmd(t, CMD_ABORT);
+      env.settle(t);
+      idle(3);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = first;
+      step(in);
+      model.abort(t, cycle_count + env.settle_cycles);
+      idle(env.settle_cycles);
+      expect_true(vif.status[t].state == TCP_CLOSED && vif.status[t].snd_una == nxt,
+                  "ACK applied, then the ABORT");
+      serve(t);
+      idle(1);
+      hold_work = 0;
+    endtask
+
     // Counterexamples of the pipeline model
     task test_close_in_syn_sent();
       int s = 8;
@@ -2211,6 +2385,7 @@ module tb_tcp_state;
             "note_before_event": test_note_before_event();
             "kills": test_kills();
             "syn_note_beside_synack": test_syn_note_beside_synack();
+            "fetch_hazards": test_fetch_hazards();
             default: fail({"unknown test ", test_name});
           endcase
           $display("draining");
