@@ -23,7 +23,7 @@ module yl_tcp_event
 );
 
   // Leave a closed session with its kill, event and cleared CLOSE
-  function automatic evt_result_t close_out(evt_result_t res, tcp_state_e state_in,
+  function automatic evt_result_t close_out(evt_result_t res, tcp_state_e entry_state,
                                             tcp_state_e state_out, logic reset_exit);
     evt_result_t out;
     tcp_state_e  state;
@@ -34,7 +34,7 @@ module yl_tcp_event
       out.evt_valid = 1'b1;
       out.evt_code  = EVT_RESET;
     end
-    out.kill = state_in != TCP_CLOSED && state == TCP_CLOSED;
+    out.kill = entry_state != TCP_CLOSED && state == TCP_CLOSED;
     if (state == TCP_CLOSED) out.fields.close_pending = 1'b0;
     out.fields.state = state;
     return out;
@@ -42,12 +42,12 @@ module yl_tcp_event
 
   // Context of the receive event
   evt_fields_t cur;
-  tcp_state_e  state_in;
+  tcp_state_e  rx_state;
   logic        fin_sent;
 
   assign cur = check_i.ctx.fields;
   assign fin_sent = check_i.ctx.fin_sent;
-  assign state_in = effective_state(cur.state, fin_sent);
+  assign rx_state = effective_state(cur.state, fin_sent);
 
   // Decode the segment
   logic has_data;
@@ -59,8 +59,8 @@ module yl_tcp_event
   assign seq_acceptable = (has_data || check_i.flags.fin) ? check_i.seq_exact :
       (check_i.seq_exact || check_i.seq_in_window);
   assign ack_of_syn = check_i.flags.ack && check_i.ack_syn_ok && !check_i.una_eq_nxt;
-  assign in_data_state  = state_in == TCP_ESTABLISHED || state_in == TCP_FIN_WAIT_1 ||
-      state_in == TCP_FIN_WAIT_2;
+  assign in_data_state  = rx_state == TCP_ESTABLISHED || rx_state == TCP_FIN_WAIT_1 ||
+      rx_state == TCP_FIN_WAIT_2;
 
   // Apply the receive event with good verdict bits
   evt_result_t res;
@@ -75,16 +75,16 @@ module yl_tcp_event
     res           = '0;
     res.fields    = cur;
     res.evt_code  = EVT_ESTABLISHED;
-    state_out     = state_in;
+    state_out     = rx_state;
     reset_exit    = 1'b0;
     fin_acked     = 1'b0;
     dup_candidate = 1'b0;
     ack_update    = 1'b0;
     wnd_update    = 1'b0;
 
-    if (state_in == TCP_CLOSED) begin
+    if (rx_state == TCP_CLOSED) begin
       // late event of a closed session
-    end else if (state_in == TCP_SYN_SENT) begin
+    end else if (rx_state == TCP_SYN_SENT) begin
       if (check_i.flags.rst) begin
         reset_exit = ack_of_syn;
       end else if (check_i.flags.ack && !check_i.ack_syn_ok) begin
@@ -113,7 +113,7 @@ module yl_tcp_event
       end
     end else if (check_i.flags.rst) begin
       // Reset only on an exact match, challenge one inside the window
-      if (state_in == TCP_TIME_WAIT) begin
+      if (rx_state == TCP_TIME_WAIT) begin
         // dropped
       end else if (check_i.seq_exact) begin
         reset_exit = 1'b1;
@@ -126,7 +126,7 @@ module yl_tcp_event
       // no ACK bit, drop
     end else if (!seq_acceptable) begin
       res.raise.ack = 1'b1;
-      res.wait_restart = state_in == TCP_TIME_WAIT && check_i.flags.fin;
+      res.wait_restart = rx_state == TCP_TIME_WAIT && check_i.flags.fin;
     end else if (check_i.ack_beyond_nxt) begin
       res.raise.ack = 1'b1;
     end else begin
@@ -155,7 +155,7 @@ module yl_tcp_event
       // Our FIN acknowledged
       fin_acked = fin_sent && (ack_update ? check_i.ack_eq_nxt : check_i.una_eq_nxt);
       if (fin_acked) begin
-        unique case (state_in)
+        unique case (rx_state)
           TCP_FIN_WAIT_1: state_out = TCP_FIN_WAIT_2;
           TCP_CLOSING:    state_out = TCP_TIME_WAIT;
           TCP_LAST_ACK: begin
@@ -189,7 +189,7 @@ module yl_tcp_event
       end
     end
 
-    res             = close_out(res, state_in, state_out, reset_exit);
+    res             = close_out(res, rx_state, state_out, reset_exit);
     res.wnd_changed = wnd_update && !check_i.wnd_same;
   end
 
@@ -200,8 +200,8 @@ module yl_tcp_event
     dropped           = '0;
     dropped.fields    = cur;
     dropped.evt_code  = EVT_ESTABLISHED;
-    dropped.raise.ack = state_in != TCP_CLOSED && state_in != TCP_SYN_SENT;
-    dropped           = close_out(dropped, state_in, state_in, 1'b0);
+    dropped.raise.ack = rx_state != TCP_CLOSED && rx_state != TCP_SYN_SENT;
+    dropped           = close_out(dropped, rx_state, rx_state, 1'b0);
   end
 
   // Select the verdict last, because its bits arrive late in the cycle
@@ -218,14 +218,14 @@ module yl_tcp_event
   // Context of the injected work
   evt_fields_t inj_cur;
   logic        inj_fin_sent;
-  tcp_state_e  inj_state;
+  tcp_state_e  state_in;
   logic        inj_sync;
   logic        inj_una_eq_nxt;
 
   assign inj_cur = inj_ctx_i.fields;
   assign inj_fin_sent = inj_ctx_i.fin_sent;
-  assign inj_state = effective_state(inj_cur.state, inj_fin_sent);
-  assign inj_sync = is_synchronized(inj_state);
+  assign state_in = effective_state(inj_cur.state, inj_fin_sent);
+  assign inj_sync = is_synchronized(state_in);
   assign inj_una_eq_nxt = inj_cur.snd_una == inj_ctx_i.snd_nxt;
 
   // Apply the injected work
@@ -237,32 +237,32 @@ module yl_tcp_event
     inj            = '0;
     inj.fields     = inj_cur;
     inj.evt_code   = EVT_ESTABLISHED;
-    inj_state_out  = inj_state;
+    inj_state_out  = state_in;
     inj_reset_exit = 1'b0;
 
     unique case (inj_kind_i)
       INJ_ABORT, INJ_LIMIT: begin
-        if (inj_state == TCP_TIME_WAIT) begin
+        if (state_in == TCP_TIME_WAIT) begin
           inj_state_out     = TCP_CLOSED;
           inj.evt_valid = 1'b1;
           inj.evt_code  = EVT_CLOSED;
-        end else if (inj_state != TCP_CLOSED) begin
+        end else if (state_in != TCP_CLOSED) begin
           inj.raise.rst = inj_sync;
           if (inj_sync) inj.fields.rst_answer = 1'b0;
           inj_reset_exit = 1'b1;
         end
       end
       INJ_CLOSE: begin
-        if (inj_state == TCP_SYN_SENT) begin
+        if (state_in == TCP_SYN_SENT) begin
           inj_state_out     = TCP_CLOSED;
           inj.evt_valid = 1'b1;
           inj.evt_code  = EVT_CLOSED;
-        end else if (is_data_state(inj_state)) begin
+        end else if (is_data_state(state_in)) begin
           inj.fields.close_pending = 1'b1;
         end
       end
       INJ_TIME_WAIT: begin
-        if (inj_state == TCP_TIME_WAIT) begin
+        if (state_in == TCP_TIME_WAIT) begin
           inj_state_out     = TCP_CLOSED;
           inj.evt_valid = 1'b1;
           inj.evt_code  = EVT_CLOSED;
@@ -270,15 +270,15 @@ module yl_tcp_event
       end
       INJ_RTO: begin
         inj.fields.dup_count = '0;
-        inj.raise.syn = inj_state == TCP_SYN_SENT && !inj_una_eq_nxt;
-        inj.raise.fin = inj_fin_sent && (inj_state == TCP_FIN_WAIT_1 ||
-            inj_state == TCP_CLOSING || inj_state == TCP_LAST_ACK);
+        inj.raise.syn = state_in == TCP_SYN_SENT && !inj_una_eq_nxt;
+        inj.raise.fin = inj_fin_sent && (state_in == TCP_FIN_WAIT_1 ||
+            state_in == TCP_CLOSING || state_in == TCP_LAST_ACK);
       end
-      INJ_PROBE: inj.raise.probe = is_data_state(inj_state) && inj_probe_ok_i;
+      INJ_PROBE: inj.raise.probe = is_data_state(state_in) && inj_probe_ok_i;
       default:   ;
     endcase
 
-    inj = close_out(inj, inj_state, inj_state_out, inj_reset_exit);
+    inj = close_out(inj, state_in, inj_state_out, inj_reset_exit);
   end
 
   assign inj_result_o = inj;
