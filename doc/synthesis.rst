@@ -577,7 +577,7 @@ the default pin spacing, so its config places them one track apart. Its
 placement read the RTL from before the timer step was decoded once per
 session, and the present RTL may synthesize to a different netlist. The other
 units have not been placed with this config at 32 sessions:
-``yl_tcp_state``, ``yl_rtx_banks``, the units of ``yl_spec_tx`` other than
+``yl_rtx_banks``, the units of ``yl_spec_tx`` other than
 ``yl_spec_late`` (``yl_spec_hdr``, ``yl_spec_build``, ``yl_spec_tpl``,
 ``yl_spec_arm``) and the units of ``yl_host`` (``yl_host_regs``,
 ``yl_host_ingress``, ``yl_host_egress``, ``yl_host_events``).
@@ -591,48 +591,16 @@ slack is +397.9 ps from ``bind_field_i`` and +360.5 ps from ``bind_value_i``
 gives every input the top's input delay of 470.6 ps, also ``init_i`` and
 ``desc_i``, which on the die come from registers of ``yl_spec_arm``.
 
-``make unit_place UNIT=yl_tcp_state`` was run after the unit's inputs were
-narrowed to the views of ``yl_pkg``. Synthesis gives 119,037 cells, of which
-13,175 are flip-flops, in 14,897 µm². A first run at 10 % utilization placed
-the 10,186 pins on a 388 µm die and gave the figures below. The config now
-asks for 25 % utilization with pins one track apart, which gives a 246 µm die
-with 20,388 pin slots and halves the wire length of the port nets. On that die
-the worst WC setup slack after global placement is −216.9 ps (total
-−175,186.1 ps), on a path from ``rx_evt_valid_i`` into ``inj_ctx_q``. The unit
-does not meet timing on either die.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Endpoints (388 µm die)
-     - Failing
-     - Worst WC setup slack
-   * - ``check_q``
-     - 108
-     - −739.3 ps
-   * - ``inj_ctx_q``
-     - 222
-     - −617.0 ps
-   * - session fields published on ``status_o``
-     - 667
-     - −421.4 ps
-   * - ``ack_sent_q``
-     - 1,024
-     - −385.6 ps
-   * - ``ack_sent_valid_q``
-     - 32
-     - −328.0 ps
-   * - ``avail_q``
-     - 706
-     - −314.5 ps
-
-The total negative slack is −707,398.9 ps. At floorplan, before wires, the
-worst slack was +252.6 ps. The worst path starts at ``rx_evt_valid_i``, which
-selects the session whose context the compare stage reads, and about 500 ps
-of it are the buffer tree that carries that selection to the 32-way context
-multiplexer. The paths into ``ack_sent_q`` and ``avail_q`` start at
-``tx_note_i`` and read the noted session's registers through the same kind of
-multiplexer before a 32-bit compare or a four-operand sum.
+``yl_tcp_state`` was restructured so that no input selects a session through
+a wide multiplexer ahead of an add (see :doc:`tcp_state`). ``make unit_place
+UNIT=yl_tcp_state`` on commit db72c5a synthesizes it to 102,441 cells, of
+which 12,975 are flip-flops, in 13,776 µm², and its floorplan at 25 %
+utilization is a 236 µm die with the pins one track apart. The timing repair
+of the floorplan step found no setup violation with wire load models. Global
+placement had not finished when this guide was written. Its routability loop
+was still raising the cell inflation after 22 iterations, at a weighted
+routing congestion of 1.10, so the unit has no placed figure yet. The RTL
+before the restructuring placed at −216.9 ps on a 246 µm die.
 
 Reclaim hold path
 ~~~~~~~~~~~~~~~~~
