@@ -594,13 +594,34 @@ gives every input the top's input delay of 470.6 ps, also ``init_i`` and
 ``yl_tcp_state`` was restructured so that no input selects a session through
 a wide multiplexer ahead of an add (see :doc:`tcp_state`). ``make unit_place
 UNIT=yl_tcp_state`` on commit db72c5a synthesizes it to 102,441 cells, of
-which 12,975 are flip-flops, in 13,776 µm², and its floorplan at 25 %
-utilization is a 236 µm die with the pins one track apart. The timing repair
-of the floorplan step found no setup violation with wire load models. Global
-placement had not finished when this guide was written. Its routability loop
-was still raising the cell inflation after 22 iterations, at a weighted
-routing congestion of 1.10, so the unit has no placed figure yet. The RTL
-before the restructuring placed at −216.9 ps on a 246 µm die.
+which 12,975 are flip-flops, in 13,776 µm², and places it on a 236 µm die
+(25 % utilization, pins one track apart). The worst WC setup slack after
+global placement is +84.0 ps with no failing endpoint, so the unit meets
+setup. The worst path runs from ``tx_note_i`` through one session's usable
+window subtract into ``avail_q``, and the next from ``spec_commit_i`` through
+the send note decode into ``fetch_q`` (+116.3 ps). The run took 2 h 19 min
+on three cores of a loaded machine, 77 min of it in global placement, whose
+routability loop ended at a weighted routing congestion of 1.085 with a peak
+of 2.1 GB. The RTL before the restructuring placed at −216.9 ps on a 246 µm
+die.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Area (µm²)
+     - WC setup slack after global placement
+     - RTL
+     - Make target
+   * - ``yl_tcp_state``
+     - 102,441
+     - 12,975
+     - 13,776
+     - +84.0 ps
+     - db72c5a
+     - ``make unit_place UNIT=yl_tcp_state``
 
 Reclaim hold path
 ~~~~~~~~~~~~~~~~~
