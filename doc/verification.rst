@@ -812,8 +812,10 @@ two rows, in ``waivers.txt``) or listed as a known survivor (in
 build error fails ``make mutants``.
 
 Every RTL file with logic must have at least two enabled rows, and at least
-one of them in control. ``make mutants`` checks this before it runs the rows
-and fails when a file falls short. The files below have no logic of their own
+one of them in control where the file has a control line. ``make mutants``
+checks this before it runs the rows and fails when a file falls short.
+``yl_tcp_check`` has no control line, because its compare stage reads a
+registered fetch and selects nothing, so its two rows are datapath rows. The files below have no logic of their own
 and are exempt, as listed in ``dv/mutants/no_logic.txt``:
 
 .. list-table::

@@ -11,6 +11,8 @@ import signal
 import subprocess
 import sys
 
+from draw_mutants import candidate_lines
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
@@ -66,6 +68,7 @@ def test_target(test):
 def check_files(rows, enabled):
     """Every RTL file with logic needs two enabled rows, one of them in control."""
     exempt = read_list(NO_LOGIC)
+    with_control = {entry[0].name for entry in candidate_lines() if entry[3] == "control"}
     problems = []
     for name in exempt:
         if not (ROOT / "rtl" / name).exists():
@@ -77,7 +80,8 @@ def check_files(rows, enabled):
             if own:
                 problems.append(f"{path.name} has enabled rows but is listed in no_logic.txt")
             continue
-        if len(own) < 2 or not control:
+        # A file whose every mutable line is datapath needs its two rows without a control one
+        if len(own) < 2 or (not control and path.name in with_control):
             problems.append(f"{path.name} has {len(own)} enabled rows, {len(control)} in control")
     return problems
 
