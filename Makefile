@@ -5,6 +5,11 @@ NPROC := $(shell nproc)
 TOP := yl_toe
 FILELIST := rtl/yl_toe.f
 BUILD := build
+JOBS ?= $(NPROC)
+
+# Note a stage's start when its recipe is expanded and print its elapsed time at the end
+STAGE_START = $(eval $@_start := $(shell date +%s))
+STAGE_END = @echo "$@ done in $$(( $$(date +%s) - $($@_start) )) s"
 
 .PHONY: all lint test elab coverage formal mutants mutant-proofs model synth pnr pnr_top gate clean unit_place FORCE
 
@@ -12,29 +17,38 @@ all: lint elab test
 
 # Lint the shipped file list with both front ends
 lint:
+	$(STAGE_START)
 	verilator --lint-only -Wall -Irtl rtl/lint.vlt -f $(FILELIST) --top-module $(TOP)
 	slang -Irtl -f $(FILELIST) --top $(TOP) -Werror=default
+	$(STAGE_END)
 
 # Run every unit and top-level test on fixed seeds, built with coverage for make coverage
 test:
-	python3 dv/run_tests.py --coverage --jobs $(NPROC) --build-dir $(BUILD)/sim
+	$(STAGE_START)
+	python3 dv/run_tests.py --coverage --jobs $(JOBS) --build-dir $(BUILD)/sim
+	$(STAGE_END)
 
 # Read the whole design in Yosys and check the netlist structure
 elab:
+	$(STAGE_START)
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	$(STAGE_END)
 
 # Merge the coverage data of make test and check the figures
 coverage: test
+	$(STAGE_START)
 	python3 scripts/coverage_report.py $(BUILD)/sim
+	$(STAGE_END)
 
 # Run every proof under dv/formal, as many at once as there are cores
 PROOFS := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
 
 formal:
+	$(STAGE_START)
 	mkdir -p $(BUILD)/formal
 	rm -f $(BUILD)/formal/*.result
-	-@$(MAKE) --no-print-directory -k -j $(NPROC) $(PROOFS:%=$(BUILD)/formal/%.result)
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(PROOFS:%=$(BUILD)/formal/%.result)
 	@passed=0; failed=0; for name in $(PROOFS); do \
 	  if grep -qx passed $(BUILD)/formal/$$name.result 2>/dev/null; then \
 	    passed=$$((passed + 1)); \
@@ -45,6 +59,7 @@ formal:
 	done; \
 	echo "formal: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0 -a $$passed -gt 0
+	$(STAGE_END)
 
 # Run one proof and print its log's summary in one piece
 $(BUILD)/formal/%.result: dv/formal/%.sby FORCE
@@ -79,7 +94,9 @@ clean:
 
 # Apply the mutant table to copies of the design, as many at once as there are cores
 mutants:
-	python3 scripts/run_mutants.py --jobs $(NPROC)
+	$(STAGE_START)
+	python3 scripts/run_mutants.py --jobs $(JOBS)
+	$(STAGE_END)
 
 # Prove the listed surviving mutants equivalent with eqy
 mutant-proofs:

@@ -186,6 +186,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    start = time.time()
+    built = [start]
     known = read_known()
     build_root = options.build_dir.resolve()
     queue = Queue()
@@ -223,6 +225,8 @@ def main():
                 if item[0] == "build":
                     folder = item[1]
                     mdir = build(folder, options.coverage, options.jobs, build_root)
+                    with lock:
+                        built.append(time.time())
                     rank = order.index(benches.index(folder))
                     for number, (test, args) in enumerate(read_tests(folder)):
                         if options.test and options.test not in test:
@@ -268,6 +272,8 @@ def main():
         print(f"failed: {key} ({reason})")
     if not_run:
         print(f"not run after the first failure: {len(not_run)} tests")
+    print(f"time: builds done after {max(built) - start:.0f} s, tests after "
+          f"{time.time() - start:.0f} s")
     print(f"known failures: {len(expected)} (listed in dv/known_failures.txt)")
     print(f"tests: {passed} passed, {len(unexpected) + len(not_run)} failed")
 
