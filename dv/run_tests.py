@@ -19,8 +19,9 @@ TIMEOUT = "wall-clock time-out"
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-Irtl", "-Idv/common", "--x-initial", "unique", "--x-assign", "unique",
-    # Large testbench units take minutes to compile optimized, and the tests are short
-    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0",
+    # Build the evaluation code at -O1 and the constructors and initial code at -O0. The
+    # top-level tests run about six times faster than at -O0, which repays the longer build.
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
 ]
 
 
