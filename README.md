@@ -83,12 +83,25 @@ AXI4-Stream.
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 yices, bitwuzla and abc, eqy, Python 3 with scapy, and tshark. ccache is
-used when it is installed. CI runs `.ci/run`, which installs tshark, ccache
-and scapy and then runs the test command:
+used when it is installed. On Debian the last three are installed with:
+
+```
+apt-get install -y tshark ccache
+python3 -m pip install scapy
+```
+
+CI runs `.ci/run`, which installs tshark, ccache and scapy and then runs the
+test command:
 
 ```
 make lint elab test coverage formal mutants
 ```
+
+Each stage prints `<stage> done in <seconds> s` when it ends, and `.ci/run`
+then prints the total time and a closing line with the passed and failed
+counts of the tests, proofs and mutants. The test, formal
+and mutant stages run as many jobs at once as there are cores. To use fewer,
+set `JOBS` (for example `make test JOBS=2`).
 
 | Target | What it does |
 | --- | --- |
@@ -101,10 +114,14 @@ make lint elab test coverage formal mutants
 | `make mutant-proofs` | runs the eqy proofs of the surviving mutants listed in `dv/mutants/equivalent.txt` |
 | `make model` | runs the Murphi models in `model/` (needs rumur, not in CI) |
 | `make synth` | ASAP7 synthesis of the whole design and timing at both corners (needs the OpenROAD flow, not in CI) |
-| `make unit_place UNIT=<unit>` | places one unit at 32 sessions and reports its WC setup slack after global placement (not in CI) |
+| `make unit_place UNIT=<unit>` | places one unit at 32 sessions on 3 cores and reports its WC setup slack after global placement, working in `UNIT_WORK` (default `/tmp/yl_unit/<unit>`) (not in CI) |
 | `make pnr` | takes the units of `PNR_UNITS` one at a time through the OpenROAD flow to detailed route from `syn/unit/config.mk` and `syn/unit/unit.sdc`, checks routed nets, router DRC and setup and hold slack at WC and BC, then runs `make gate` (not in CI) |
 | `make pnr_top` | takes the whole top with `TOP_SESSIONS` sessions (2 by default) through the same flow and checks, from `syn/top/config.mk` and `syn/constraint.sdc` (not in CI) |
 | `make gate` | simulates the routed `yl_mac_tx` and the synthesized top in Icarus from an unknown state, then runs one session through the RTL and through the reduced top's netlist (not in CI) |
+
+The synthesis and layout targets need the OpenROAD flow scripts with the
+ASAP7 platform. Set `FLOW_HOME` to the flow folder (the one that holds
+`Makefile` and `platforms/asap7`) before you run them.
 
 ## Documents
 
