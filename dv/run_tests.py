@@ -19,10 +19,13 @@ TIMEOUT = "wall-clock time-out"
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-Irtl", "-Idv/common", "--x-initial", "unique", "--x-assign", "unique",
-    # Build the evaluation code at -O1 and the constructors and initial code at -O0. The
-    # top-level tests run about six times faster than at -O0, which repays the longer build.
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
 ]
+
+# Build the evaluation code at -O1 and the constructors and initial code at -O0. The
+# top-level tests run about six times faster than at -O0, which repays the longer build.
+# The host testbench stays at -O0 because gcc takes many minutes over its largest
+# evaluation functions at -O1, and its tests are short.
+UNOPTIMIZED = {"unit/host"}
 
 
 def find_benches(selected):
@@ -65,7 +68,9 @@ def build(folder, coverage, jobs, build_root):
     mdir = build_root / (name + ("_cov" if coverage else ""))
     mdir.mkdir(parents=True, exist_ok=True)
     top = (folder / "top").read_text().strip()
-    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top,
+    level = "-O0" if str(folder.relative_to(ROOT / "dv")) in UNOPTIMIZED else "-O1"
+    cmd = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW=-O0",
+           "--top-module", top,
            "-f", str((folder / "files.f").relative_to(ROOT)),
            "--Mdir", str(mdir), "-o", "sim", "-j", str(jobs)]
     if coverage:
