@@ -83,7 +83,8 @@ AXI4-Stream.
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 yices, bitwuzla and abc, eqy, Python 3 with scapy, and tshark. ccache is
-used when it is installed. On Debian the last three are installed with:
+used when it is installed. On Debian, tshark and ccache come from apt and
+scapy from pip:
 
 ```
 apt-get install -y tshark ccache
@@ -99,9 +100,10 @@ make lint elab test coverage formal mutants
 
 Each stage prints `<stage> done in <seconds> s` when it ends, and `.ci/run`
 then prints the total time and a closing line with the passed and failed
-counts of the tests, proofs and mutants. The test, formal
-and mutant stages run as many jobs at once as there are cores. To use fewer,
-set `JOBS` (for example `make test JOBS=2`).
+counts of the tests, proofs and mutants. The test, formal and mutant stages
+start as many jobs at once as there are cores, and each mutant builds and
+runs its tests on two. To use fewer, set `JOBS` (for example `make test
+JOBS=2`).
 
 | Target | What it does |
 | --- | --- |
