@@ -19,9 +19,13 @@ TIMEOUT = "wall-clock time-out"
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-Irtl", "-Idv/common", "--x-initial", "unique", "--x-assign", "unique",
-    # Large testbench units take minutes to compile optimized, and the tests are short
-    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0",
 ]
+
+# Build the evaluation code at -O1 and the constructors and initial code at -O0. The
+# top-level tests run about six times faster than at -O0, which repays the longer build.
+# The host testbench stays at -O0 because gcc takes many minutes over its largest
+# evaluation functions at -O1, and its tests are short.
+UNOPTIMIZED = {"unit/host"}
 
 
 def find_benches(selected):
@@ -64,7 +68,9 @@ def build(folder, coverage, jobs, build_root):
     mdir = build_root / (name + ("_cov" if coverage else ""))
     mdir.mkdir(parents=True, exist_ok=True)
     top = (folder / "top").read_text().strip()
-    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top,
+    level = "-O0" if str(folder.relative_to(ROOT / "dv")) in UNOPTIMIZED else "-O1"
+    cmd = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW=-O0",
+           "--top-module", top,
            "-f", str((folder / "files.f").relative_to(ROOT)),
            "--Mdir", str(mdir), "-o", "sim", "-j", str(jobs)]
     if coverage:
@@ -186,6 +192,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    start = time.time()
+    built = [start]
     known = read_known()
     build_root = options.build_dir.resolve()
     queue = Queue()
@@ -223,6 +231,8 @@ def main():
                 if item[0] == "build":
                     folder = item[1]
                     mdir = build(folder, options.coverage, options.jobs, build_root)
+                    with lock:
+                        built.append(time.time())
                     rank = order.index(benches.index(folder))
                     for number, (test, args) in enumerate(read_tests(folder)):
                         if options.test and options.test not in test:
@@ -268,6 +278,8 @@ def main():
         print(f"failed: {key} ({reason})")
     if not_run:
         print(f"not run after the first failure: {len(not_run)} tests")
+    print(f"time: builds done after {max(built) - start:.0f} s, tests after "
+          f"{time.time() - start:.0f} s")
     print(f"known failures: {len(expected)} (listed in dv/known_failures.txt)")
     print(f"tests: {passed} passed, {len(unexpected) + len(not_run)} failed")
 
