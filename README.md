@@ -110,16 +110,16 @@ JOBS=2`).
 | `make lint` | Verilator `-Wall` and slang on `rtl/yl_toe.f`, waivers in `rtl/lint.vlt` |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, multiply driven or undriven net |
 | `make test` | builds every testbench under `dv/` with coverage and assertions on and runs its tests on fixed seeds, as many at once as there are cores |
-| `make coverage` | runs `make test` if it has not run, merges its coverage data and checks 90% of the RTL's lines and branches and every cover point of the test plan |
+| `make coverage` | runs `make test` first (once, when both are named in one `make` command), merges its coverage data and checks 90% of the RTL's lines and branches and every cover point of the test plan |
 | `make formal` | runs the SymbiYosys proofs in `dv/formal`, as many at once as there are cores |
 | `make mutants` | applies each enabled row of `dv/mutants/mutants.csv` to a copy and runs its testbench, and the eqy proof of a listed equivalent survivor |
 | `make mutant-proofs` | runs the eqy proofs of the surviving mutants listed in `dv/mutants/equivalent.txt` |
 | `make model` | runs the Murphi models in `model/` (needs rumur, not in CI) |
 | `make synth` | ASAP7 synthesis of the whole design and timing at both corners (needs the OpenROAD flow, not in CI) |
 | `make unit_place UNIT=<unit>` | places one unit at 32 sessions on 3 cores and reports its WC setup slack after global placement, working in `UNIT_WORK` (default `/tmp/yl_unit/<unit>`) (not in CI) |
-| `make pnr` | takes the units of `PNR_UNITS` one at a time through the OpenROAD flow to detailed route from `syn/unit/config.mk` and `syn/unit/unit.sdc`, checks routed nets, router DRC and setup and hold slack at WC and BC, then runs `make gate` (not in CI) |
+| `make pnr` | takes the units of `PNR_UNITS` one at a time through the OpenROAD flow to detailed route from `syn/unit/config.mk` and `syn/unit/unit.sdc`, checks routed nets, router DRC and setup and hold slack at WC and BC, then runs `make gate`, so run `make synth` and `make pnr_top` first (not in CI) |
 | `make pnr_top` | takes the whole top with `TOP_SESSIONS` sessions (2 by default) through the same flow and checks, from `syn/top/config.mk` and `syn/constraint.sdc` (not in CI) |
-| `make gate` | simulates the routed `yl_mac_tx` and the synthesized top in Icarus from an unknown state, then runs one session through the RTL and through the reduced top's netlist (not in CI) |
+| `make gate` | simulates the routed `yl_mac_tx` and the synthesized top in Icarus from an unknown state, then runs one session through the RTL and through the reduced top's netlist; needs Icarus Verilog and the netlists of `make synth`, `make pnr` (for `yl_mac_tx`) and `make pnr_top` or its synthesis (not in CI) |
 
 The synthesis and layout targets need the OpenROAD flow scripts with the
 ASAP7 platform. Set `FLOW_HOME` to the flow folder (the one that holds
