@@ -425,3 +425,79 @@ Code review
      - specification
      - :doc:`rtx` states the choice, its reason and its cell cost.
      - ``unit/rtx`` timers
+   * - C-31
+     - ``yl_tcp_state`` missed setup at WC after global placement by up to
+       739 ps, because ``rx_evt_valid_i`` and ``tx_note_i`` selected a
+       session through 32-way multiplexers and their buffer trees ahead of a
+       compare or a four-operand sum in the same cycle.
+     - clock missed
+     - The header's session is registered one-hot and the fetch stage reads
+       the session into a register with no arithmetic. The compares run in
+       the write cycle from that register, and each session compares its own
+       ``ack_sent`` and subtracts its own usable window on a send note.
+     - ``make unit_place UNIT=yl_tcp_state`` (+84.0 ps), ``unit/tcp_state``
+       fetch_hazards, ``top/ack_latency``, ``make formal`` (``tcp_seq``,
+       ``tcp_ack``)
+   * - C-32
+     - The top model allowed an ARM to be refused with ``REFUSE_ROOM`` up to
+       4 cycles after a resend's frame ended, while :doc:`interface` gives 2
+       check cycles.
+     - test gap
+     - The model allows exactly the interface's window.
+     - ``top/room_after_fast_retransmit``, ``top/spec_random_a`` to ``_e``
+   * - C-33
+     - The kill tests at the commit point placed the kill from a latency
+       measured on other frames, so a drift of that latency would have gone
+       unnoticed on the frames it does not cut.
+     - test gap
+     - Each run shows where its kill landed, by the abort word of a cut
+       frame or by an ARM of the session checked after the commit point.
+     - ``top/kill_commit_point_abort``, ``top/kill_commit_point_retry_limit``
+   * - C-34
+     - No top test sent back-to-back ACKs of one session, or an ACK meeting
+       the session's own frame, an order, an ABORT or a scaled window across
+       2\ :sup:`32`, which are the cases a re-pipelined state unit can break.
+     - test gap
+     - Seven top tests written from :doc:`interface` and :doc:`tcp`.
+     - ``top/ack_b2b_window``, ``top/ack_b2b_duplicates``,
+       ``top/ack_b2b_out_of_order``, ``top/ack_during_send``,
+       ``top/ack_meets_requests``, ``top/ack_window_wrap_scale``,
+       ``top/room_after_fast_retransmit``
+   * - C-35
+     - Some RTL files had no mutant row, the rows of ``yl_rst_sync`` and
+       ``yl_toe`` were not run, and mutant 58 survived without a proof.
+     - test gap
+     - ``make mutants`` fails when a file with logic has fewer than two
+       enabled rows or lacks a control row it could have. A row may name one
+       top test. Mutants 58 and 71 are proved equivalent by eqy.
+     - ``make mutants``
+   * - C-36
+     - Mutant 54, which holds the block in reset, was caught only by the
+       400,000-cycle watchdog, because the AXI4-Lite master waited for a
+       handshake without limit, and that run is longer than a row's time
+       limit.
+     - test gap
+     - The master stops the test when a handshake waits past 20,000 cycles.
+     - ``make mutants`` (row 54), every testbench that uses the master
+   * - C-37
+     - CI ran out of disk with 15 GB of mutant copies, and an eqy proof that
+       timed out left its solvers running.
+     - CI
+     - Each copy and proof folder is deleted once its log is written, a
+       time-out kills the whole process group, and proofs have their own
+       time limit.
+     - ``.ci/run``
+   * - C-38
+     - ``yl_rtx_timers`` stated the timer start condition twice, once for the
+       start value and once in the branch that loads it.
+     - maintenance
+     - The step of each session is decoded once and both read it.
+     - ``unit/rtx``, mutants 18, 30, 62 and 63
+   * - C-39
+     - ``a_inv1_spec_with_commit`` still let a speculative send note pass
+       without a commit in a CLOSED session, which no kill needs since a kill
+       at the commit point commits the frame.
+     - assertion gap
+     - The assertion asks for the session's commit with the same sequence
+       number in every case. A planted fault in a scratch copy trips it.
+     - ``top/kill_commit_point_abort`` and the other kill tests

@@ -246,15 +246,19 @@ Event pipeline model
 --------------------
 
 ``model/yl_tcp_pipe.m`` checks the event pipeline of ``yl_tcp_state`` cycle
-by cycle, as :doc:`tcp_state` describes it: the compare stage running on the
-header in every cycle until its event, the stale mark, late events, the
-write with the verdict bits, the usable window register with a send note in
-the compare cycle and in the write cycle, the injection picker with its
+by cycle, as :doc:`tcp_state` describes it: the fetch stage reading the
+session for the header in every cycle until its event, the stale mark, late
+events, the write with the verdict bits, the usable window register with a
+send note in the fetch cycle and in the write cycle, the injection picker with its
 hold and retry, the pending bits and the OPEN. An atomic reference applies
 every receive event at its write with the rule of :doc:`tcp_state` for send
-notes (a note in the compare cycle or the write cycle counts after the
+notes (a note in the fetch cycle or the write cycle counts after the
 event) and decides by that rule alone in which cycle an event must be
 written.
+
+The model's compare register stands for the RTL's fetch register, which is
+loaded in the same cycle, so the model's cycle order is that of the RTL. The
+model was not run again after the fetch stage replaced the compare stage.
 
 In every cycle the environment presents one of: a header, the event of the
 waiting header (alone, with a send note, or with the next header in the same
@@ -300,7 +304,7 @@ Pipeline properties
      - an event is written in its own cycle exactly when its header came
        earlier and neither a late event nor a write fell in the cycle before
    * - compare result current
-     - at every write the fields the compare stage read equal the session
+     - at every write the fields the fetch stage read equal the session
        registers (an OPEN in the write cycle excepted)
    * - pipeline equals reference
      - session fields, owed requests, ``snd_nxt``, FIN sent and commit tail

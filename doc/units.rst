@@ -158,8 +158,8 @@ Every frame that will raise ``rx_evt_valid`` first raises ``rx_hdr_valid``,
 at least one cycle before the event. The header ``rx_hdr`` holds every field
 of ``rx_event_t`` in its final value except ``frame_ok``, ``ip_ok``,
 ``tcp_ok`` and ``egress_ok``. A header is never followed by another header
-before its event. yl_tcp_state compares the header with the session state in the cycle
-before the event and writes the session in the event's cycle. An event that
+before its event. yl_tcp_state reads the session state for the header in the cycle before
+the event, and compares and writes the session in the event's cycle. An event that
 comes too soon for that (without a header, or in the cycle after a header
 that met a write of its session) is written one cycle later, and its
 ``verdict`` and the updated window come one cycle later as well. The rules
