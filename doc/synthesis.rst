@@ -159,11 +159,9 @@ Recovery and removal of the unit's flops are then checked. The reduced top of
 Synthesis results
 -----------------
 
-The figures below are from one run of ``make synth`` on commit efcdd5b, with
-eight cores on a shared machine. That RTL has the narrowed unit views but not
-the restructured bind fixup sum of ``yl_spec_late`` or the shared window scale
-cap. The design has no wire load model before placement, so routed slack will
-be lower.
+The figures below are from one run of ``make synth`` on commit d4d24bd, whose
+RTL is that of this release, with six cores on a shared machine. The design
+has no wire load model before placement, so routed slack will be lower.
 
 .. list-table::
    :header-rows: 1
@@ -171,28 +169,30 @@ be lower.
    * - Quantity
      - Value
    * - cells (including 45 macros)
-     - 467,161
+     - 449,553
    * - flip-flops
-     - 53,674 (34,282 with reset)
+     - 53,474 (34,082 with reset)
    * - memory macros
      - 33 ``fakeram_256x128``, 10 ``fakeregfile_128x64``, 2 ``fakeram7_64x256``
    * - area
-     - 111,056 µm²
+     - 110,076 µm²
    * - worst setup slack, WC / BC
-     - +83.6 ps / +1028.8 ps
+     - +579.7 ps / +1272.2 ps
    * - worst hold slack, WC
      - −18.9 ps (80 endpoints, total −1497.2 ps)
    * - worst hold slack, BC
      - −10.0 ps (208 endpoints, total −1040.3 ps)
    * - run time, peak memory
-     - 1 h 2 min for Yosys and ABC, 3.1 GB
+     - 54 min for Yosys, ABC and OpenSTA, 3.2 GB
 
-Setup is met at both corners. The worst path runs from ``strat_field_i``
-through the bind's fixup sum into ``u_spec_tx.u_late.fix_q`` (38 cells),
-because the strategy input drives that logic in its arrival cycle. The next
-paths, 39 to 41 cells with +412 ps or more, end in ``check_q``, ``avail_q``
-and ``ack_sent_q`` of ``u_tcp_state`` and start in ``u_rx_parse`` and in
-``tx_note_o`` of ``u_tx_sched``.
+Setup is met at both corners. The worst path runs from ``walk_session_o`` of
+``u_rtx.u_timers`` through the reclaim hold into ``pop_q`` of
+``u_rtx.u_records`` (35 cells, +579.7 ps). The next run from ``cand_tpl_o``
+of ``u_spec_tx.u_arm`` and from ``strat_value_i`` into the fixup registers
+``fix_q`` of ``u_spec_tx.u_late`` (+580.5 ps and +589.0 ps), and from
+``tx_note_o`` of ``u_tx_sched`` into ``avail_q`` of ``u_tcp_state``
+(+608.7 ps). The run on commit efcdd5b, before the bind's fixup sum was
+restructured and the state unit was re-pipelined, gave +83.6 ps.
 
 Hold fails before the clock tree is built, mostly where an input port drives a
 flop directly (``xgmii_rxd_i`` into ``u_mac_rx``, ``strat_op_i`` and
@@ -644,6 +644,10 @@ setup slack.
    * - ``walk_session_q`` to ``pop_q``, whole design, before placement
      - +476.5 ps
      - ``make synth`` on commit efcdd5b
+   * - the same path, whole design, before placement, with the timer step
+       decoded once
+     - +579.7 ps
+     - ``make synth`` on commit d4d24bd
    * - ``head_i`` to ``reclaim_hold_o``
      - +567.4 ps
      - ``make unit_place UNIT=yl_rtx_timers`` on commit 4d698ec
