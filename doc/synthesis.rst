@@ -560,27 +560,57 @@ same in both.
      - 4d698ec
      - 39 min, 0.9 GB
      - ``make unit_place UNIT=yl_rtx_timers``
+   * - ``yl_tcp_state``
+     - 102,441
+     - 12,975
+     - 0
+     - 13,776
+     - +84.0 ps
+     - db72c5a
+     - 2 h 19 min, 2.1 GB
+     - ``make unit_place UNIT=yl_tcp_state``
+   * - ``yl_rtx_banks``
+     - 70,475
+     - 5,499
+     - 32
+     - 51,911
+     - −1262.1 ps
+     - 4d698ec
+     - 2 h 9 min, 1.9 GB
+     - ``make unit_place UNIT=yl_rtx_banks``
 
-Every unit placed meets setup at WC after global placement. The worst path
-of each starts at an input that drives logic in its arrival cycle:
+Every unit placed but ``yl_rtx_banks`` meets setup at WC after global
+placement. The worst path of each other unit starts at an input that drives logic in its arrival cycle:
 ``rx_word_i`` into ``rx_evt_o`` of ``yl_rx_parse`` (+261.4 ps), ``kill_i``
 through to the output ``rtx_req_pop_o`` of ``yl_tx_sched`` (+249.2 ps, with
 +399.0 ps for the worst path into a flop, ``spec_i`` to ``answer_seq_q``),
 ``bind_field_i`` into ``fix_q`` of ``yl_spec_late`` (+168.7 ps),
 ``ord_commit_i`` into ``bank_free_o`` of ``yl_rtx_records`` (+605.8 ps), and
 ``status_i`` through the timer step into ``count_q`` of ``yl_rtx_timers``
-(+27.6 ps). The figure of ``yl_spec_late`` is read from the global placement
+(+27.6 ps), and ``tx_note_i`` through one session's usable window subtract
+into ``avail_q`` of ``yl_tcp_state`` (+84.0 ps). The figure of ``yl_spec_late`` is read from the global placement
 of its ``make pnr`` run, which uses the same config.
 
 ``yl_rtx_timers`` has 4,656 pins, more than the 4,304 slots of a 40 % die at
 the default pin spacing, so its config places them one track apart. Its
 placement read the RTL from before the timer step was decoded once per
-session, and the present RTL may synthesize to a different netlist. The other
-units have not been placed with this config at 32 sessions:
-``yl_rtx_banks``, the units of ``yl_spec_tx`` other than
-``yl_spec_late`` (``yl_spec_hdr``, ``yl_spec_build``, ``yl_spec_tpl``,
-``yl_spec_arm``) and the units of ``yl_host`` (``yl_host_regs``,
-``yl_host_ingress``, ``yl_host_egress``, ``yl_host_events``).
+session, and the present RTL may synthesize to a different netlist.
+
+``yl_rtx_banks`` holds the 32 bank macros of 1,404 µm² each on a 365 µm die.
+Its worst paths (total negative slack −134,229 ps) run from ``done_o`` of
+the capture writer through select buffer trees of fanout 40 to 60 into the
+write data pins of the macros. The last gate of the worst path, a small
+multiplexer cell, drives 64 fF of wire to its macro pin with a slew of about
+1 ns, and the path misses by 1262.1 ps. The flow's resizing step, which
+buffers long wires, comes after the point this run measures, and the unit has
+not been taken further, so it is not known whether buffering alone closes it
+or a register stage beside the macros is needed.
+
+These units have not been placed with this config at 32 sessions: the
+units of ``yl_spec_tx`` other than ``yl_spec_late`` (``yl_spec_hdr``,
+``yl_spec_build``, ``yl_spec_tpl``, ``yl_spec_arm``) and the units of
+``yl_host`` (``yl_host_regs``, ``yl_host_ingress``, ``yl_host_egress``,
+``yl_host_events``).
 
 After the bind's fixup sum was restructured, ``yl_spec_late`` (21,768
 cells after synthesis, 2,240 flops, 2,748 µm²) has a worst setup slack of
@@ -604,24 +634,6 @@ on three cores of a loaded machine, 77 min of it in global placement, whose
 routability loop ended at a weighted routing congestion of 1.085 with a peak
 of 2.1 GB. The RTL before the restructuring placed at −216.9 ps on a 246 µm
 die.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flip-flops
-     - Area (µm²)
-     - WC setup slack after global placement
-     - RTL
-     - Make target
-   * - ``yl_tcp_state``
-     - 102,441
-     - 12,975
-     - 13,776
-     - +84.0 ps
-     - db72c5a
-     - ``make unit_place UNIT=yl_tcp_state``
 
 Reclaim hold path
 ~~~~~~~~~~~~~~~~~
