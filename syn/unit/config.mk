@@ -14,7 +14,8 @@ export SDC_FILE = $(REPO_ROOT)/syn/unit/unit.sdc
 
 # Floorplan
 # A unit whose pins outnumber its cells gets a die sized for its perimeter.
-# yl_rtx_timers keeps the 40 % die, which has room for its pins one track apart.
+# yl_rtx_timers and yl_spec_hdr keep the 40 % die, which has room for their pins one
+# track apart.
 export PLACE_DENSITY = 0.60
 ifeq ($(UNIT),yl_rx_parse)
 export DIE_AREA = 0 0 120 120
@@ -28,6 +29,13 @@ else ifeq ($(UNIT),yl_tcp_state)
 export CORE_UTILIZATION = 25
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(UNIT),yl_rtx_timers)
+export CORE_UTILIZATION = 40
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else ifeq ($(UNIT),yl_spec_arm)
+export DIE_AREA = 0 0 140 140
+export CORE_AREA = 4 4 136 136
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else ifeq ($(UNIT),yl_spec_hdr)
 export CORE_UTILIZATION = 40
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else
