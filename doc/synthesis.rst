@@ -578,6 +578,24 @@ same in both.
      - 4d698ec
      - 2 h 9 min, 1.9 GB
      - ``make unit_place UNIT=yl_rtx_banks``
+   * - ``yl_host_events``
+     - 33,578
+     - 3,838
+     - 0
+     - 4,540
+     - +603.7 ps
+     - 4d698ec
+     - 15 min, 1.0 GB
+     - ``make unit_place UNIT=yl_host_events``
+   * - ``yl_host_egress``
+     - 5,234
+     - 846
+     - 2
+     - 1,249
+     - +1154.5 ps
+     - 4d698ec
+     - 4 min, 0.6 GB
+     - ``make unit_place UNIT=yl_host_egress``
 
 Every unit placed but ``yl_rtx_banks`` meets setup at WC after global
 placement. The worst path of each other unit starts at an input that drives logic in its arrival cycle:
@@ -608,9 +626,10 @@ or a register stage beside the macros is needed.
 
 These units have not been placed with this config at 32 sessions: the
 units of ``yl_spec_tx`` other than ``yl_spec_late`` (``yl_spec_hdr``,
-``yl_spec_build``, ``yl_spec_tpl``, ``yl_spec_arm``) and the units of
-``yl_host`` (``yl_host_regs``, ``yl_host_ingress``, ``yl_host_egress``,
-``yl_host_events``).
+``yl_spec_build``, ``yl_spec_tpl``, ``yl_spec_arm``), ``yl_host_regs`` and
+``yl_host_ingress``. ``yl_spec_arm`` (8,347 pins) and ``yl_spec_hdr`` (5,808
+pins) stopped at pin placement with the default pin spacing, and the config
+now places their pins one track apart, on a 140 µm die for ``yl_spec_arm``.
 
 After the bind's fixup sum was restructured, ``yl_spec_late`` (21,768
 cells after synthesis, 2,240 flops, 2,748 µm²) has a worst setup slack of
