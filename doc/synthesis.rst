@@ -304,10 +304,35 @@ the output flops from ``rst_ni`` and the wide memory read data into
 ``row_high_q`` and ``ring_q``. The repair met all of them with 584 hold
 buffers (+0.025 ps left), and setup kept +181.3 ps. In the earlier run, with
 the minimum delays taken from the ideal edge, 2,136 endpoints failed by up to
-217.3 ps and the repair stopped 128.2 ps short after 4,259 buffers. Detailed
-route was still in progress when this guide was written (5,833 violations
-after its first pass), so the routed figures of ``yl_spec_late`` are not
-given.
+217.3 ps and the repair stopped 128.2 ps short after 4,259 buffers.
+
+The first run's detailed route was stopped after its second pass with 807
+violations. A second run, ``scripts/pnr_units.py --work /tmp/L1/pnr --cores 3
+yl_spec_late`` on commit 4d698ec, routed it in 187 minutes on a loaded
+machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells after layout
+     - Routed nets
+     - DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - 22,528
+     - 23,394
+     - 0
+     - +105.5 / 0
+     - +29.7 / 0
+     - +976.5 / 0
+     - −7.4 / −306.4
+
+Every net is routed with no violation left, and setup and hold are met at
+WC. Hold fails at BC on flop-to-output paths (``cap_wr_o``), by up to 7.4 ps,
+because the BC tree reaches the output flops up to 30 ps earlier than the
+150 ps that the SDC gives ``clk_io`` (see below). The unit does not pass.
 
 The insertion delay of that tree, timed after clock tree synthesis with wires
 estimated from the placement (``report_clock_latency``), is:
@@ -334,8 +359,8 @@ delay. One latency value cannot match both corners, because the tree is
 about 1.5 times slower at WC. ``syn/unit/route_report.tcl`` prints the
 latency of the routed tree at both corners with each run.
 
-No other unit was routed at 32 sessions in this round. The units below about
-60,000 cells that are not routed, with their placed figure where one exists
+No other unit has a routed figure at 32 sessions with ``clk_io``. The units
+below about 60,000 cells that are not routed, with their placed figure where one exists
 (see `Unit placement`_):
 
 .. list-table::
@@ -364,20 +389,62 @@ No other unit was routed at 32 sessions in this round. The units below about
      - 38,528
      - global placement, WC setup +605.8 ps
    * - ``yl_spec_late``
-     - 19,938
-     - detailed route, not finished (above)
+     - 21,768
+     - routed, BC hold −7.4 ps (above)
 
 Reduced top
 ~~~~~~~~~~~
 
-``make pnr_top`` has not reached a routed top. One run of the reduced top at
-2 sessions on commit ead7298, with four cores, synthesized it to 162,347 cells
-(30,170 µm², of which 8,811 µm² sequential) in 16 minutes at a peak of 2.6 GB.
-The floorplan held 171,561 standard cells and 8 macros on a 277 µm die. The
-run ended on a termination signal 26 minutes into macro placement. About
-60,000 cells take 18 GB to route on ASAP7, so the reduced top at 2 sessions is
-well past what routes in the 24 GB of the machine used, and a lower session
-count does not shrink the templates, the receive FIFO or the frame builder.
+``make pnr_top`` has not reached a routed top, after two attempts. The first
+run at 2 sessions, on commit ead7298 with four cores, synthesized 162,347
+cells and ended on a termination signal 26 minutes into macro placement.
+
+For the second, the flow's synthesis step was run at 2 sessions on the RTL of
+this release, flat and by hierarchy, and then on a scratch copy with every
+entry count that does not follow the session count cut down (the ingress and
+capture queues of the bank writers from 16 and 8 to 4, the commit queue and
+the receive event FIFO from 16 to 4, the templates from 16 to 2 and the
+egress record ring from 32 to 8). The design gave 163,736 cells flat, and the
+scratch copy 121,883. About 93,000 cells of the 2-session top are in units
+without any entry count (the frame builder, the late merge of
+``yl_spec_late``, the state unit, the register file, the MACs), so no
+parameter brings the top near the 40,000 cells that route here in a few hours
+(60,000 cells take about 18 GB). No parameter was added to the RTL, and the
+top was not taken further.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part, 2 sessions, by hierarchy
+     - Cells
+     - Cells in the scratch copy
+   * - ``yl_rtx_writer`` ingress and capture
+     - 38,686
+     - 17,704
+   * - ``yl_spec_late``
+     - 21,472
+     - 20,924
+   * - ``yl_rx_parse``
+     - 16,322
+     - 8,633
+   * - ``yl_spec_tpl``
+     - 14,855
+     - 5,934
+   * - ``yl_spec_build``
+     - 14,324
+     - 14,387
+   * - ``yl_tcp_state`` with its check and event stages
+     - 17,258
+     - 17,063
+   * - ``yl_rtx_records``
+     - 9,684
+     - 3,880
+   * - ``yl_host_regs``
+     - 9,107
+     - 9,112
+
+The sums by hierarchy are about 11 % above the flat count, because logic is
+not optimized across module boundaries.
 
 Gate-level simulation
 ---------------------
