@@ -399,8 +399,8 @@ Reduced top
 run at 2 sessions, on commit ead7298 with four cores, synthesized 162,347
 cells and ended on a termination signal 26 minutes into macro placement.
 
-For the second, the flow's synthesis step was run at 2 sessions on the RTL of
-this release, flat and by hierarchy, and then on a scratch copy with every
+For the second, the flow's synthesis step was run at 2 sessions on commit
+07e3026 (before the state unit's fetch stage), flat and by hierarchy, and then on a scratch copy with every
 entry count that does not follow the session count cut down (the ingress and
 capture queues of the bank writers from 16 and 8 to 4, the commit queue and
 the receive event FIFO from 16 to 4, the templates from 16 to 2 and the
