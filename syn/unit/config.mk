@@ -38,6 +38,10 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else ifeq ($(UNIT),yl_spec_hdr)
 export CORE_UTILIZATION = 40
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else ifeq ($(UNIT),yl_host_regs)
+export DIE_AREA = 0 0 180 180
+export CORE_AREA = 4 4 176 176
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else
 export CORE_UTILIZATION = 40
 endif
