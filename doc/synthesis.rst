@@ -663,6 +663,42 @@ same in both.
      - 4d698ec
      - 4 min, 0.6 GB
      - ``make unit_place UNIT=yl_host_egress``
+   * - ``yl_host_ingress``
+     - 29,204
+     - 3,333
+     - 0
+     - 4,075
+     - +362.5 ps
+     - 4d698ec
+     - 12 min, 0.8 GB
+     - ``make unit_place UNIT=yl_host_ingress``
+   * - ``yl_spec_build``
+     - 17,754
+     - 2,825
+     - 0
+     - 2,388
+     - +825.5 ps
+     - 4d698ec
+     - 7 min, 0.6 GB
+     - ``make unit_place UNIT=yl_spec_build``
+   * - ``yl_spec_tpl``
+     - 14,490
+     - 2,039
+     - 1
+     - 3,250
+     - +920.5 ps
+     - 4d698ec
+     - 7 min, 0.6 GB
+     - ``make unit_place UNIT=yl_spec_tpl``
+   * - ``yl_spec_arm``
+     - 17,287
+     - 317
+     - 0
+     - 1,597
+     - +210.3 ps
+     - 1426509
+     - 20 min, 0.9 GB
+     - ``make unit_place UNIT=yl_spec_arm``
 
 Every unit placed but ``yl_rtx_banks`` meets setup at WC after global
 placement. The worst path of each other unit starts at an input that drives logic in its arrival cycle:
@@ -691,12 +727,11 @@ buffers long wires, comes after the point this run measures, and the unit has
 not been taken further, so it is not known whether buffering alone closes it
 or a register stage beside the macros is needed.
 
-These units have not been placed with this config at 32 sessions: the
-units of ``yl_spec_tx`` other than ``yl_spec_late`` (``yl_spec_hdr``,
-``yl_spec_build``, ``yl_spec_tpl``, ``yl_spec_arm``), ``yl_host_regs`` and
-``yl_host_ingress``. ``yl_spec_arm`` (8,347 pins) and ``yl_spec_hdr`` (5,808
-pins) stopped at pin placement with the default pin spacing, and the config
-now places their pins one track apart, on a 140 µm die for ``yl_spec_arm``.
+``yl_spec_arm`` (8,347 pins), ``yl_spec_hdr`` (5,808 pins) and
+``yl_host_regs`` (12,960 pins) stopped at pin placement with the default pin
+spacing. The config now places their pins one track apart, on a 140 µm die
+for ``yl_spec_arm`` and a 180 µm die for ``yl_host_regs``, and
+``yl_spec_arm`` placed with it.
 
 After the bind's fixup sum was restructured, ``yl_spec_late`` (21,768
 cells after synthesis, 2,240 flops, 2,748 µm²) has a worst setup slack of
