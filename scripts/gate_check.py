@@ -211,11 +211,18 @@ def session_plusargs(setup):
             + [f"+{key}={setup[key]}" for key in decimal_keys])
 
 
-def read_frames(path):
+def read_frames(path, errors):
     frames = []
     for line in path.read_text().split("\n"):
         if line.strip():
             cycle, aborted, data = (line.split() + [""])[:3]
+
+            # Report an unknown byte, then check the frame with zero in its place
+            unknown = re.search(r"[^0-9a-fA-F]", data)
+            if unknown:
+                errors.append(f"{path.name} frame {len(frames)} (cycle {cycle}): unknown byte "
+                              f"{unknown.start() // 2}")
+                data = re.sub(r"[^0-9a-fA-F]", "0", data)
             frames.append((int(cycle), aborted == "1", bytes.fromhex(data)))
     return frames
 
@@ -278,11 +285,11 @@ def check_segment(number, frame, setup, seq, ack, flags, payload):
 
 def check_session(work, setup):
     errors = []
-    tx_frames = read_frames(work / "tx_frames.txt")
-    rx_frames = read_frames(work / "rx_frames.txt")
+    tx_frames = read_frames(work / "tx_frames.txt", errors)
+    rx_frames = read_frames(work / "rx_frames.txt", errors)
     print(f"gate session: {len(tx_frames)} frames out, {len(rx_frames)} frames from the peer")
     if len(tx_frames) != 5:
-        return [f"{len(tx_frames)} frames sent, expected 5"]
+        return errors + [f"{len(tx_frames)} frames sent, expected 5"]
 
     # Compare every frame with the session model
     iss, peer_iss = setup["iss"], setup["peer_iss"]
@@ -418,7 +425,7 @@ def main():
         errors = run_toe(args.netlist.resolve(), work)
     for error in errors[:20]:
         print(f"gate {args.unit}: {error}")
-    print(f"gate {args.unit}: {'FAILED' if errors else 'passed'}")
+    print(f"gate {args.unit}: {f'FAILED, {len(errors)} errors' if errors else 'passed'}")
     return 1 if errors else 0
 
 
