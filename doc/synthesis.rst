@@ -507,8 +507,8 @@ sequence numbers, payloads and bind values from a fixed seed and checks:
 * both captures with ``dv/scripts/check_pcap.py``, the pcap checks of the RTL
   tests (zlib, scapy and tshark).
 
-Both session runs passed on their first complete attempt, with the same
-transmit bytes in the same cycles:
+The first two session runs passed on their first complete attempt, with the
+same transmit bytes in the same cycles:
 
 .. list-table::
    :header-rows: 1
@@ -524,6 +524,27 @@ transmit bytes in the same cycles:
        `Reduced top`_, commit ead7298, 162,347 cells, Icarus)
      - passed, the same checks, 0 cycles with an unknown output after reset
      - 9 min, 1.9 GB
+   * - RTL at 2 sessions, commit d4d24bd, the RTL of this release
+       (Verilator)
+     - passed, the same checks
+     - 2 min
+   * - synthesized reduced top at 2 sessions, commit d4d24bd (the flow's
+       synthesis step alone with ``syn/top/config.mk``, Icarus)
+     - failed: the TCP checksum of the order frame has six unknown bits
+       (3 cycles with an unknown output), the other four frames are known and
+       as expected
+     - 3 min
+
+The unknown checksum bits of the release netlist were traced back through the
+frame builder, the record RAM and the ingress queue to ``acc_q`` of
+``yl_host_ingress``, the payload sum accumulator, which has no reset. Its
+first beat adds to zero, so the RTL never uses its old value, but synthesis
+built that select with ``acc_q[18]`` itself choosing between two terms that
+are both zero on a first beat, and Icarus gives an unknown output for an
+unknown select. With all 32 flops of ``acc_q`` forced to 0, and in a second
+run to 1, before the first order, both runs sent the same bytes with the
+checksum 0x7655 and passed every check. This is X pessimism of the
+simulation, not a fault of the design, but the check fails as it stands.
 
 The session takes about 650 cycles. The command was ``python3
 scripts/gate_check.py session <netlist or rtl> --work <folder>``, which
