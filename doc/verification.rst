@@ -570,7 +570,7 @@ the top, so that Verilator checks it in every test.
        data and control request of each session
      - k-induction, smtbmc yices
      - unbounded (induction length 4)
-     - 2 s
+     - 5 s
    * - ``tx_sched_wait3``
      - ``yl_tx_sched``: the same bounds at three sessions
      - k-induction, smtbmc yices
@@ -581,18 +581,17 @@ the top, so that Verilator checks it in every test.
        commit
      - k-induction, smtbmc yices
      - unbounded
-     - 36 s
+     - 32 s
    * - ``tcp_ack``
      - ``yl_tcp_state``: invariant 4, an ACK beyond ``snd_nxt`` is never
        accepted
      - k-induction, smtbmc bitwuzla
      - unbounded
-     - 99 s
+     - 61 s
 
-The times are the wall-clock times of one ``make formal`` run held to two
-cores (``taskset -c 0,1``) on a shared machine with a load average above 30.
-The proofs run one after another and took 2 min 28 s in all, of which 1 min
-29 s was processor time.
+The times are the wall-clock times of the proofs in one ``.ci/run`` held to
+two cores (``taskset -c 0,1``) on a shared machine. ``make formal`` runs two
+proofs at a time there, and took 61 s in all.
 
 Scheduler
 ~~~~~~~~~
