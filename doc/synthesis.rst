@@ -720,6 +720,15 @@ same in both.
      - 1426509
      - 20 min, 0.9 GB
      - ``make unit_place UNIT=yl_spec_arm``
+   * - ``yl_spec_hdr``
+     - 9,213
+     - 358
+     - 2
+     - 4,105
+     - +913.7 ps
+     - 1426509
+     - 15 min, 0.8 GB
+     - ``make unit_place UNIT=yl_spec_hdr``
 
 Every unit placed but ``yl_rtx_banks`` meets setup at WC after global
 placement. The worst path of each other unit starts at an input that drives logic in its arrival cycle:
@@ -751,8 +760,8 @@ or a register stage beside the macros is needed.
 ``yl_spec_arm`` (8,347 pins), ``yl_spec_hdr`` (5,808 pins) and
 ``yl_host_regs`` (12,960 pins) stopped at pin placement with the default pin
 spacing. The config now places their pins one track apart, on a 140 µm die
-for ``yl_spec_arm`` and a 180 µm die for ``yl_host_regs``, and
-``yl_spec_arm`` placed with it.
+for ``yl_spec_arm`` and a 180 µm die for ``yl_host_regs``. ``yl_spec_arm``
+and ``yl_spec_hdr`` placed with it, and ``yl_host_regs`` has not been placed.
 
 After the bind's fixup sum was restructured, ``yl_spec_late`` (21,768
 cells after synthesis, 2,240 flops, 2,748 µm²) has a worst setup slack of
