@@ -845,13 +845,9 @@ written. Up to ``--jobs`` rows run at once, each on two test jobs.
 Results
 ~~~~~~~
 
-The last ``make mutants`` run on this tree (``NPROC=3``, on six cores shared
-with other jobs at a load average of about 25) was stopped after 65 of the 83
-rows and 70 minutes. Rows 69 and 72 to 88 were not reached. It used 79 minutes
-of processor time, so the stage does not fit the CI budget on two cores. The
-rows it did not reach that are new in this tree (81 to 88) were run alone with
-``scripts/run_mutants.py <ids> --jobs 3``, and the table gives those results
-as well.
+The figures are of one ``.ci/run`` on a clean clone held to two cores
+(``taskset -c 0,1``), in which ``make mutants`` ran every one of the 82
+enabled rows, two at a time, in 60 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -859,24 +855,16 @@ as well.
 
    * - Outcome
      - Rows
-   * - killed
-     - 1, 2, 5, 7 to 9, 11 to 15, 17, 19 to 21, 24 to 29, 31 to 38, 40, 41,
-       43, 45 to 53, 56, 59 to 66, 68, 70 (52 rows in ``make mutants``), and
-       81 to 88 run alone
-   * - proved equivalent by eqy
-     - 18, 42, 44, 55, 57, 58, 67, 71
-   * - waived
+   * - killed (71)
+     - 1, 2, 4, 5, 7 to 9, 11 to 15, 17, 19 to 21, 24 to 29, 31 to 38, 40,
+       41, 43, 45 to 54, 56, 59 to 66, 68 to 70, 72 to 82, 84 to 88
+   * - proved equivalent by eqy (9)
+     - 18, 30, 42, 44, 55, 57, 58, 67, 71
+   * - waived (2)
      - 16, 22
-   * - proof timed out after 900 s
-     - 30, proved in 6 min 39 s when run alone with a longer limit
-   * - wall-clock time-out
-     - 4, whose ``unit/host`` build did not finish in 900 s under the load
-   * - test timed out after 600 s
-     - 54, which holds the block in reset, so only the 400,000-cycle watchdog
-       of ``top/e2e_basic`` can end the test. Run alone with a longer test
-       limit, the watchdog killed it after 838 s.
-   * - not reached
-     - 69, 72 to 80
+
+Row 54, which holds the block in reset, is killed by the AXI4-Lite master's
+handshake limit of 20,000 cycles in ``top/e2e_basic``.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
