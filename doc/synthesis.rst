@@ -290,9 +290,47 @@ is given as worst / total negative, in picoseconds, after OpenRCX extraction.
      - +5.8 / 0
      - 16 min, 2.8 GB
 
-Both units pass. Most of the run time is detailed routing, which needed five
-passes for ``yl_mac_tx`` and four for ``yl_mac_rx``, and ran slower while the
-machine was loaded.
+Both units passed in those runs. Most of the run time is detailed routing,
+which needed five passes for ``yl_mac_tx`` and four for ``yl_mac_rx``, and ran
+slower while the machine was loaded.
+
+Both were routed again with the port budget on ``clk_io``
+(``scripts/pnr_units.py --work /tmp/L1/pnr2 --cores 3 <unit>`` on commit
+4d698ec):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Routed nets
+     - DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Run time
+   * - ``yl_mac_tx``
+     - 4,827
+     - 4,962
+     - 0
+     - +874.5 / 0
+     - +35.5 / 0
+     - +1348.1 / 0
+     - −14.7 / −648.2
+     - 29 min
+   * - ``yl_mac_rx``
+     - 4,898
+     - 4,955
+     - 0
+     - +1054.7 / 0
+     - +10.8 / 0
+     - +1601.2 / 0
+     - −15.0 / −467.7
+     - 25 min
+
+Neither passes. Hold fails at BC on flop-to-output paths (``xgmii_txd_o``
+and ``rx_word_o``), for the reason given for ``yl_spec_late`` below.
 
 ``yl_spec_late`` (19,938 cells after synthesis, 2,191 flops) was run again
 with the virtual clock ``clk_io`` (``scripts/pnr_units.py --cores 3
@@ -729,6 +767,15 @@ same in both.
      - 1426509
      - 15 min, 0.8 GB
      - ``make unit_place UNIT=yl_spec_hdr``
+   * - ``yl_host_regs``
+     - 55,841
+     - 8,184
+     - 0
+     - 7,340
+     - +436.3 ps
+     - bd3aa8c
+     - 36 min, 1.5 GB
+     - ``make unit_place UNIT=yl_host_regs``
 
 Every unit placed but ``yl_rtx_banks`` meets setup at WC after global
 placement. The worst path of each other unit starts at an input that drives logic in its arrival cycle:
@@ -760,8 +807,8 @@ or a register stage beside the macros is needed.
 ``yl_spec_arm`` (8,347 pins), ``yl_spec_hdr`` (5,808 pins) and
 ``yl_host_regs`` (12,960 pins) stopped at pin placement with the default pin
 spacing. The config now places their pins one track apart, on a 140 µm die
-for ``yl_spec_arm`` and a 180 µm die for ``yl_host_regs``. ``yl_spec_arm``
-and ``yl_spec_hdr`` placed with it, and ``yl_host_regs`` has not been placed.
+for ``yl_spec_arm`` and a 180 µm die for ``yl_host_regs``, and all three
+placed with it.
 
 After the bind's fixup sum was restructured, ``yl_spec_late`` (21,768
 cells after synthesis, 2,240 flops, 2,748 µm²) has a worst setup slack of

@@ -143,12 +143,11 @@ The user guide starts at `doc/index.rst`.
 
 ## Measured results
 
-The ID register reads 0x594C0100 (block code 0x594C, version 1.0). The
-simulation, coverage, formal and mutant figures are of the RTL of this tree.
-Synthesis is of an earlier commit of the same tree (efcdd5b), before the
-restructured bind fixup sum of `yl_spec_late` and the shared window scale cap.
-A release also needs `make pnr` to pass, which it does not yet (see known
-issues).
+This is release 1.0. The ID register reads 0x594C0100 (block code 0x594C,
+version 1.0), and `unit/regs` and `unit/host` read it. The simulation,
+coverage, formal, mutant and synthesis figures are of the RTL of this
+release. Layout is not closed: `make pnr` does not pass and the whole top is
+not laid out (see known issues).
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -166,94 +165,104 @@ issues).
 | order packets taken, one session back to back and sessions alternating | one beat a cycle | 1.000 at the ingress alone and at the top (495 beats in 495 cycles, 1682 in 1682) | `make test` (`unit/host/ingress_rate`, `top/order_throughput_*`) |
 | order packets taken while the session's bank is read for transmit | one beat a cycle | 1.000 | `make test` (`unit/rtx/read_load`) |
 | receive latency, last FCS byte to the parser | at most 3 cycles | 3 cycles | `make test` (`unit/mac`) |
-| unit and top-level tests | all pass | 188 passed, 0 failed, none listed as a known failure | `make test` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.1% of lines and 99.1% of branches over 188 tests, 21 of 21 cover points hit | `make coverage` |
-| invariants 1 and 4 and bounded scheduler blocking at two sessions | proved | invariants 1 and 4 unbounded by k-induction; scheduler ownership and reservation unbounded by abc pdr; every class bound and the per-session bounds, counted over consecutive eligible decisions, unbounded by k-induction at two and at three sessions, with the pure-ACK release free; 5 proofs, 53 s for the longest, run side by side | `make formal` |
-| one-line RTL faults caught | every enabled row killed, proved equivalent or waived with a reason | 71 of 75 rows run: 62 killed, 6 proved equivalent by eqy (18, 30, 42, 44, 57, 67), 2 waived (16, 22), 1 listed survivor (58, see known issues); rows 54, 55, 70 and 71 are not run (see known issues) | `make mutants` |
-| clock, 425 MHz (2.353 ns), whole design before placement | no negative slack | setup +83.6 ps (WC, `strat_field_i` to the fixup register), +1028.8 ps (BC); hold -18.9 ps on 80 endpoints (WC) and -10.0 ps on 208 (BC), input-to-flop paths before hold repair | `make synth` |
-| size at 32 sessions | | 467,161 cells, 53,674 flip-flops (34,282 with reset), 45 memory macros, 111,056 µm² | `make synth` |
-| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_rtx_records` +605.8 ps, `yl_rtx_timers` +27.6 ps, `yl_spec_late` +140.8 ps; `yl_tcp_state` -216.9 ps (see known issues) | `make unit_place` |
-| `yl_mac_tx` and `yl_mac_rx` alone, routed (older RTL, port budget on the ideal clock) | every net routed, no router DRC, no negative slack at WC and BC | `yl_mac_tx`: 5,338 nets, 0 DRC, setup +1033.5 / +1294.5 ps, hold +25.9 / +7.5 ps (WC / BC); `yl_mac_rx`: 5,363 nets, 0 DRC, setup +891.9 / +1666.3 ps, hold +38.2 / +5.8 ps | `make pnr` |
-| `yl_spec_late` alone, routed | as above | not reached: hold met after clock tree synthesis with the port budget on `clk_io` (915 endpoints at -77.2 ps repaired by 584 hold buffers, setup +181.3 ps), detailed route stopped after its second pass with 807 violations left | `make pnr` |
-| whole top at 2 sessions, routed | as above | not reached: 162,347 cells after synthesis, stopped in macro placement | `make pnr_top` (`TOP_SESSIONS=2`) |
-| one session through the synthesized top at 2 sessions in Icarus from an unknown state | one top-level test passes | open, a 40-byte order sent and acknowledged, an armed frame bound, committed and acknowledged, a second one cancelled on the wire; 5 frames checked against the session model and by the pcap checks, every control output known after reset, the same bytes in the same cycles as the RTL | `make gate` (`gate_check.py session`) |
+| unit and top-level tests | all pass | 196 passed, 0 failed, none listed as a known failure | `make test` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.2% of lines and 99.1% of branches over 196 tests, 21 of 21 cover points hit | `make coverage` |
+| invariants 1 and 4 and bounded scheduler blocking at two sessions | proved | invariants 1 and 4 unbounded by k-induction; scheduler ownership and reservation unbounded by abc pdr; every class bound and the per-session bounds, counted over consecutive eligible decisions, unbounded by k-induction at two and at three sessions, with the pure-ACK release free; 5 proofs, 61 s for the longest (`tcp_ack`), two at a time on two cores | `make formal` |
+| one-line RTL faults caught | every enabled row killed, proved equivalent or waived with a reason; every RTL file with logic has two enabled rows, one in control where it has a control line | all 82 rows run: 71 killed, 9 proved equivalent by eqy (18, 30, 42, 44, 55, 57, 58, 67, 71), 2 waived (16, 22), no listed survivor; every RTL file with logic has two enabled rows, and one in control where it has a control line | `make mutants` |
+| `.ci/run` from a clean clone with an empty HOME on two cores | under 60 minutes | not met after two attempts: 80 minutes (79 min 56 s, tests 17 min, mutants 60 min), passing, with the other six cores running layout jobs; the first attempt, on commit 0ff771f, took 75 minutes and failed on an eqy proof time-out since fixed | `.ci/run` under `taskset -c 0,1` |
+| clock, 425 MHz (2.353 ns), whole design before placement | no negative slack | setup +579.7 ps (WC, `yl_rtx_timers` walk through the reclaim hold into `pop_q` of `yl_rtx_records`), +1272.2 ps (BC); hold -18.9 ps on 80 endpoints (WC) and -10.0 ps on 208 (BC), input-to-flop paths before hold repair | `make synth` |
+| size at 32 sessions | | 449,553 cells, 53,474 flip-flops (34,082 with reset), 45 memory macros, 110,076 µm² | `make synth` |
+| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_rtx_records` +605.8 ps, `yl_rtx_timers` +27.6 ps, `yl_spec_late` +140.8 ps, `yl_tcp_state` +84.0 ps, `yl_spec_build` +825.5 ps, `yl_spec_tpl` +920.5 ps, `yl_spec_arm` +210.3 ps, `yl_host_ingress` +362.5 ps, `yl_host_egress` +1154.5 ps, `yl_host_events` +603.7 ps, `yl_spec_hdr` +913.7 ps, `yl_host_regs` +436.3 ps; `yl_rtx_banks` -1262.1 ps (see known issues) | `make unit_place` |
+| `yl_mac_tx` and `yl_mac_rx` alone, routed, port budget on `clk_io` | every net routed, no router DRC, no negative slack at WC and BC | not met: `yl_mac_tx` 4,962 nets, 0 DRC, setup +874.5 / +1348.1 ps, hold +35.5 / -14.7 ps (WC / BC); `yl_mac_rx` 4,955 nets, 0 DRC, setup +1054.7 / +1601.2 ps, hold +10.8 / -15.0 ps; hold fails at BC on flop-to-output paths | `make pnr` |
+| `yl_mac_tx` and `yl_mac_rx` alone, routed (older RTL, port budget on the ideal clock) | as above | `yl_mac_tx`: 5,338 nets, 0 DRC, setup +1033.5 / +1294.5 ps, hold +25.9 / +7.5 ps (WC / BC); `yl_mac_rx`: 5,363 nets, 0 DRC, setup +891.9 / +1666.3 ps, hold +38.2 / +5.8 ps | `make pnr` |
+| `yl_spec_late` alone, routed | as above | not met: 22,528 cells, 23,394 nets routed, 0 DRC, setup +105.5 / +976.5 ps, hold +29.7 / -7.4 ps (WC / BC); hold fails at BC on flop-to-output paths | `make pnr` |
+| whole top at 2 sessions, routed | as above | not reached: 163,736 cells after synthesis at 2 sessions, and 121,883 with every entry count lowered in a scratch copy, against about 40,000 that route here | `make pnr_top` (`TOP_SESSIONS=2`) |
+| one session through the synthesized top at 2 sessions in Icarus from an unknown state | one top-level test passes | fails on this release: open, a 40-byte order, an armed frame bound and committed and a second one cancelled all go out as expected, but six bits of the order's TCP checksum are unknown, from X pessimism at the unreset payload sum accumulator of `yl_host_ingress` (forced to 0 or to 1, the run passes every check); passed on commit ead7298 | `make gate` (`gate_check.py session`) |
 | routed `yl_mac_tx` and the synthesized top at 32 sessions in Icarus (older RTL) | every control output known after reset, one test passes | known in every cycle after reset; 8 frames of 8 to 1514 bytes through `yl_mac_tx`; ID read and register writes read back on the top | `make gate` |
 
-The unit placements ran on RTL of this release before its last changes, and
-`doc/synthesis.rst` names the commit of each. Synthesis times data pins only,
-before placement and without wire load.
+`doc/synthesis.rst` names the commit of each unit placement. Synthesis times
+data pins only, before placement and without wire load.
 
 ## Known issues
 
 Each line is a failing case, a missed target or a feature not yet built.
 
-- `make pnr` does not pass. `yl_mac_tx` and `yl_mac_rx` route with 0 DRC
-  and no negative slack at WC and BC, but on older RTL and before the port
-  budget moved to the virtual clock `clk_io`. `yl_spec_late` meets hold
-  after clock tree synthesis with the budget on `clk_io`, but its detailed
-  route stopped after the second pass with 807 violations left, so it has
-  no routed figure. No other unit is routed at 32 sessions.
-- The whole top is not laid out at any session count. At 2 sessions it
-  synthesizes to 162,347 cells, about three times what routes in 24 GB here,
-  because the templates, the receive FIFO and the frame builder do not
-  shrink with the session count. The one `make pnr_top` run at 2 sessions
-  was stopped in macro placement after 26 minutes.
-- `yl_tcp_state` misses setup at WC after global placement at 32 sessions.
-  The better of two placements gives -216.9 ps (total -175,186 ps, on a
-  246 µm die with its pins one track apart), the first -739.3 ps. The paths
-  run from `rx_evt_valid_i`, `rx_hdr_i` and `tx_note_i` through the 32-way
-  session multiplexers and their select buffer trees into `inj_ctx_q`,
-  `check_q`, `ack_sent_q` and `avail_q`. The unit run gives these inputs the
-  470 ps input budget although they are register outputs of neighbouring
-  units. The unit has not been re-pipelined (`doc/synthesis.rst`).
-- At 32 sessions `yl_rtx_banks`, `yl_spec_hdr`, `yl_spec_build`,
-  `yl_spec_tpl`, `yl_spec_arm` and the four units of `yl_host` have not been
-  placed.
+- `make pnr` does not pass. `yl_spec_late` (second attempt), `yl_mac_tx`
+  and `yl_mac_rx`, routed at 32 sessions with the port budget on `clk_io`,
+  have every net routed, 0 DRC, and setup and WC hold met, but fail hold at
+  BC on flop-to-output paths by 7.4 ps, 14.7 ps and 15.0 ps, because the BC
+  clock tree reaches the output flops up to 30 ps before the 150 ps that the
+  SDC gives `clk_io` at both corners. No other unit is routed at 32
+  sessions.
+- The whole top is not laid out at any session count, after two attempts. At
+  2 sessions it synthesizes to 163,736 cells, and to 121,883 with the writer
+  queues, the commit queue, the receive event FIFO, the templates and the
+  egress ring cut down in a scratch copy, about three times what routes in
+  24 GB here. The bank writers, the speculative path and the receive parser
+  make up most of it and do not shrink with the session count
+  (`doc/synthesis.rst`).
+- `yl_rtx_banks` misses setup at WC after global placement at 32 sessions by
+  1262.1 ps (total -134,229 ps), on paths from the capture writer's `done_o`
+  through select buffer trees into the write data pins of the bank macros,
+  whose last gate drives a long wire with about 1 ns of slew. The run stops
+  before the flow's resizing step, and the unit has been placed once.
+- `yl_tcp_state` meets setup after global placement by +84.0 ps on a
+  congested die (routing congestion 1.085 at the end of global placement),
+  and has not been routed.
 - The SDC gives the clock tree 150 ps of insertion delay at both corners.
-  The tree built for `yl_spec_late` has 190 to 229 ps at WC and 120 to
-  150 ps at BC, so input-to-flop hold at WC is met with buffers that make up
-  the difference, and at BC inputs get up to 30 ps of credit that a
-  neighbour on the same tree would not give.
+  The tree built for `yl_spec_late` has 190 to 229 ps at WC and 120 to 150
+  ps at BC, so input-to-flop hold at WC is met with buffers that make up the
+  difference, and at BC inputs get up to 30 ps of credit that a neighbour on
+  the same tree would not give.
 - Hold fails in `make synth`, before placement, by up to 18.9 ps (WC) and
-  10.0 ps (BC) on input-to-flop paths, left to the layout flow's hold repair.
-- The session test at gate level runs on the synthesized top at 2 sessions,
-  not on a routed one, and Icarus checks no assertion.
+  10.0 ps (BC) on input-to-flop paths, left to the layout flow's hold
+  repair.
+- The session test at gate level fails on the synthesized top of this
+  release at 2 sessions. Six bits of the order frame's TCP checksum are
+  unknown in Icarus, because `acc_q` of `yl_host_ingress` has no reset and
+  the netlist selects the first beat's zero with that register's own bit.
+  The RTL never uses the old value, and with the register forced to 0 or 1
+  the run passes, so this is X pessimism, but the check fails. The test runs
+  on the synthesized top, not a routed one, and Icarus checks no assertion.
 - A session's new data has no waiting bound counted over every decision in
   which it is eligible, because its own retransmissions outrank it (review
   finding C-22). The proved bounds count consecutive eligible decisions.
-  They are proved with `AgeLimit` 2 (the RTL uses 4) and frames of at most
-  8 cycles, and the harness never reopens a killed session.
-- Mutant 58 (`yl_spec_build`, the word counter steps while no word is
-  valid) survives its test. It is thought equivalent because every frame
-  start reloads the counter, but its eqy proof has not closed. It is listed
-  in `dv/mutants/known_survivors.txt`.
-- Mutant rows 54, 55, 70 and 71 (`yl_rst_sync`, `yl_toe`) name the top
-  testbench, whose run is longer than the per-row limit of `make mutants`,
-  so they are not run there. Row 55 is proved equivalent by eqy. `yl_pkg`,
-  `yl_host` and the RAM wrappers have no row, because the operator list
-  changes no line of theirs or, for `yl_pkg`, no single testbench owns its
-  functions.
-- Mutant 67 is proved equivalent only with `frame_ack_o` held at zero
-  before the first frame start, because nothing samples it there.
-- Mutant 30 is proved equivalent only under the state owner's guarantee for
-  the two cycles after an OPEN, and both timer proofs run at two sessions.
+  They are proved with `AgeLimit` 2 (the RTL uses 4) and frames of at most 8
+  cycles, and the harness never reopens a killed session.
+- `yl_tcp_check` has no control line since its compare stage reads a
+  registered fetch, so its two mutant rows are datapath rows. The control
+  class of a row is a text rule, and rows 56, 81 and 88 count as control but
+  change a checksum or CRC datapath, so `yl_crc32_pkg` and `yl_pkg` have no
+  row that changes a decision.
+- Mutant 67 is proved equivalent only with `frame_ack_o` held at zero before
+  the first frame start, because nothing samples it there. Mutant 30 is
+  proved equivalent only under the state owner's guarantee for the two
+  cycles after an OPEN, and both timer proofs run at two sessions. Mutant 58
+  is proved with the builder's word counter and pointer free at power-up,
+  and mutant 71 with the units below `yl_toe` read as black boxes.
 - The reclaim hold that lets order room follow the ACKs during a go-back
   puts a 32:1 multiplexer and a 6-bit compare ahead of the reclaim pick,
-  across `yl_rtx_timers` and `yl_rtx_records`. No layout times that path
-  whole. The two placed halves add up to +85.4 ps at WC without the wire
-  between the units (Synthesis and layout, Reclaim hold path). Its hold on
-  records the running walk has not yet passed is not needed with the
-  present timing.
+  across `yl_rtx_timers` and `yl_rtx_records`. It is the worst path of `make
+  synth` (+579.7 ps before placement), and no layout times it whole. The two
+  placed halves add up to +85.4 ps at WC without the wire between the units
+  (Synthesis and layout, Reclaim hold path).
 - In the kill tests at the commit point, a kill meant for the commit point
   or the cycle after it is only known to lie in one of those two cycles,
   because no port shows the kill cycle of a frame that completes more
   exactly. Kills two or more cycles either side are placed exactly.
-- `.ci/run` took 92.8 minutes on two cores of a loaded machine (load
-  average about 27) against a target of 60, on an earlier tree with fewer
-  tests and mutant rows. It has not been measured on two idle cores.
+- The ACK target is read from the scheduler's request register inside the
+  block, because no port shows the window the scheduler uses.
+- `.ci/run` takes 80 minutes on two cores against a target of 60, after two
+  attempts (the first, on commit 0ff771f, took 75 minutes and failed on a
+  proof time-out since fixed). `make mutants` takes 60 of them, because each
+  of the 82 rows builds its testbench in its own copy and each surviving row
+  runs its whole testbench. One build per testbench with the fault chosen at
+  run time would be needed to bring the run under 60 minutes.
 - The pipeline Murphi model covers one session and leaves out the peer's
   FIN, more than one committed byte, the window update rule, duplicate ACKs
   and probes. The exchange model finishes only cut to one order and one peer
   segment, and checks deadlock freedom but not liveness (`doc/model.rst`).
+  Neither was run again after the state unit's fetch stage replaced its
+  compare stage, whose cycle order the fetch stage keeps.
 - A template write takes about 24 cycles before its response, because the
   stored sums are recomputed from the whole template.
