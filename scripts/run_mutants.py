@@ -121,6 +121,9 @@ def run(row, timeout):
     env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")),
                CCACHE_BASEDIR=str(copy))
     bench, name = test_target(row["test"])
+    if bench is None:
+        shutil.rmtree(copy, ignore_errors=True)
+        return row, name, ""
     command = [sys.executable, "dv/run_tests.py", bench, "--jobs", "2", "--stop-on-failure"]
     if name:
         command += ["--test", name]
