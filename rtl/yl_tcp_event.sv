@@ -243,7 +243,7 @@ module yl_tcp_event
     unique case (inj_kind_i)
       INJ_ABORT, INJ_LIMIT: begin
         if (state_in == TCP_TIME_WAIT) begin
-          inj_state_out     = TCP_CLOSED;
+          inj_state_out = TCP_CLOSED;
           inj.evt_valid = 1'b1;
           inj.evt_code  = EVT_CLOSED;
         end else if (state_in != TCP_CLOSED) begin
@@ -254,7 +254,7 @@ module yl_tcp_event
       end
       INJ_CLOSE: begin
         if (state_in == TCP_SYN_SENT) begin
-          inj_state_out     = TCP_CLOSED;
+          inj_state_out = TCP_CLOSED;
           inj.evt_valid = 1'b1;
           inj.evt_code  = EVT_CLOSED;
         end else if (is_data_state(state_in)) begin
@@ -263,7 +263,7 @@ module yl_tcp_event
       end
       INJ_TIME_WAIT: begin
         if (state_in == TCP_TIME_WAIT) begin
-          inj_state_out     = TCP_CLOSED;
+          inj_state_out = TCP_CLOSED;
           inj.evt_valid = 1'b1;
           inj.evt_code  = EVT_CLOSED;
         end

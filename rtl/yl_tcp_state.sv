@@ -86,17 +86,21 @@ module yl_tcp_state
 
   assign open_valid = cmd_i.valid && cmd_i.op == CMD_OPEN;
 
+  // Fields of a session that an OPEN starts from its ISS
+  function automatic evt_fields_t opened_fields(seq_t iss);
+    evt_fields_t fields;
+    fields          = '0;
+    fields.state    = TCP_SYN_SENT;
+    fields.snd_una  = iss;
+    fields.peer_mss = DEFAULT_PEER_MSS;
+    return fields;
+  endfunction
+
   for (genvar s = 0; s < NumSessions; s++) begin : g_open
     assign open_hit[s] = open_valid && cmd_i.session == session_t'(s);
-    always_comb begin
-      open_fields[s]          = '0;
-      open_fields[s].state    = TCP_SYN_SENT;
-      open_fields[s].snd_una  = sess_cfg_i[s].iss;
-      open_fields[s].peer_mss = DEFAULT_PEER_MSS;
-    end
+    assign open_fields[s] = opened_fields(sess_cfg_i[s].iss);
   end
 
-  // Decode the send note
   // Decode the send note
   session_t                   note_session;
   logic     [NumSessions-1:0] note_sel;
@@ -271,11 +275,9 @@ module yl_tcp_state
 
     opened = (open_hit & fetch_sel) != '0;
     if (opened) begin
-      ctx                 = '0;
-      ctx.fields.state    = TCP_SYN_SENT;
-      ctx.fields.snd_una  = iss;
-      ctx.fields.peer_mss = DEFAULT_PEER_MSS;
-      ctx.snd_nxt         = iss;
+      ctx         = '0;
+      ctx.fields  = opened_fields(iss);
+      ctx.snd_nxt = iss;
     end
 
     // A send note of this cycle counts after the event, in the usable window only
