@@ -534,6 +534,14 @@ package yl_pkg;
     csum_t     sum;
   } tx_desc_t;
 
+  // Ordinary frame taken by the scheduler, one cycle after its decision
+  typedef struct packed {
+    logic      valid;
+    tx_class_e cls;
+    ctl_kind_e kind;
+    session_t  session;
+  } tx_take_t;
+
   // Builder word into the MAC frame-word register
   typedef struct packed {
     logic        last;

@@ -31,6 +31,7 @@ module yl_tcp_state
     input  commit_t                        spec_commit_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  tx_note_t                       tx_note_i,
+    input  tx_take_t                       tx_take_i,
     input  tmr_evt_t                       tmr_evt_i,
     input  logic         [NumSessions-1:0] unsent_valid_i,
     input  len_t                           unsent_len_i  [NumSessions],
@@ -556,6 +557,9 @@ module yl_tcp_state
       pend_d[s]    = open_hit[s] ? '0 : (pend_live[s] | pend_set[s]) & ~ack_discard[s];
     end
   end
+
+  logic unused_take;
+  assign unused_take = ^tx_take_i;
 
   // Pick the next injection round-robin over sessions
   // Only a receive event discards pending work in its own cycle, and its session is held, so

@@ -175,6 +175,7 @@ module yl_toe
   logic         tx_start;
   logic         tx_start_spec;
   tx_note_t     tx_note;
+  tx_take_t     tx_take;
   logic         tx_word_valid;
   tx_word_t     tx_word;
   late_merge_t  late_merge;
@@ -274,6 +275,7 @@ module yl_toe
     .ord_commit_i  (ord_commit),
     .spec_commit_i (spec_commit),
     .tx_note_i     (tx_note),
+    .tx_take_i     (tx_take),
     .tmr_evt_i     (tmr_evt),
     .unsent_valid_i(unsent_valid),
     .unsent_len_i  (unsent_len),
@@ -361,6 +363,7 @@ module yl_toe
     .tx_start_o     (tx_start),
     .tx_start_spec_o(tx_start_spec),
     .tx_note_o      (tx_note),
+    .tx_take_o      (tx_take),
     .in_flight_o    (in_flight)
   );
 

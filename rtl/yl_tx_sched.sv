@@ -37,6 +37,7 @@ module yl_tx_sched
     output logic                            tx_start_o,
     output logic                            tx_start_spec_o,
     output tx_note_t                        tx_note_o,
+    output tx_take_t                        tx_take_o,
     output logic          [NumSessions-1:0] in_flight_o
 );
 
@@ -300,6 +301,9 @@ module yl_tx_sched
       rtx_hold_q <= {rtx_hold_q[RtxHoldCycles-2:0], rtx_req_pop_o};
     end
   end
+
+  // Report the taken frame to the state unit
+  assign tx_take_o = '{valid: sel_q.valid, cls: sel_q.cls, kind: sel_q.kind, session: sel_q.session};
 
   // Build the descriptor
   tx_desc_t desc;

@@ -73,6 +73,7 @@ module tcp_state_formal
       .ord_commit_i  (ord_commit_i),
       .spec_commit_i (spec_commit_i),
       .tx_note_i     (tx_note_i),
+      .tx_take_i     ('0),
       .tmr_evt_i     (tmr_evt_i),
       .unsent_valid_i(unsent_valid_i),
       .unsent_len_i  (unsent_len),

@@ -103,6 +103,7 @@ module tb_tcp_state;
       .ord_commit_i  (ifc.ord_commit),
       .spec_commit_i (ifc.spec_commit),
       .tx_note_i     (ifc.tx_note),
+      .tx_take_i     ('0),
       .tmr_evt_i     (ifc.tmr_evt),
       .unsent_valid_i(ifc.unsent_valid),
       .unsent_len_i  (ifc.unsent_len),

@@ -55,6 +55,7 @@ module tb_tx;
       .tx_start_o     (vif.tx_start),
       .tx_start_spec_o(vif.tx_start_spec),
       .tx_note_o      (vif.tx_note),
+      .tx_take_o      (),
       .in_flight_o    (vif.in_flight)
   );
 

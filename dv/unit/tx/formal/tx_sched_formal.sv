@@ -107,6 +107,7 @@ module tx_sched_formal
       .tx_start_o     (tx_start),
       .tx_start_spec_o(tx_start_spec),
       .tx_note_o      (tx_note),
+      .tx_take_o      (),
       .in_flight_o    (in_flight)
   );
 
