@@ -23,7 +23,9 @@ While the block is in reset:
 * the transmit lane carries /E/ in all eight lanes (``xgmii_txc_o`` = 0xFF,
   ``xgmii_txd_o`` = 0xFEFEFEFEFEFEFEFE), so a frame cut by the reset can never
   look valid on the wire,
-* the receive lane is ignored, and a frame in progress is lost without a count,
+* the receive lane is ignored, and a frame in progress is lost without a count.
+  The lane is sampled from the third rising edge, so a frame whose /S/ is in
+  the cycle before the first cycle out of reset is received and counted,
 * every session returns to CLOSED, every counter and register returns to its
   reset value, templates are invalid and pending events are cleared.
 
@@ -150,6 +152,11 @@ Ports
 Every handshake follows the AXI rule: a transfer takes place in a cycle in
 which valid and ready are both high, and valid, once high, stays high with
 stable data until the transfer.
+
+A build with ``NumSessions`` below 32 has sessions 0 to ``NumSessions - 1``
+only. An ARM of a higher session on ``strat_session_i`` must not be
+presented. An order packet for one is dropped as ODROP_STATE, and its session
+registers are unmapped.
 
 25GMII transmit
 ---------------
@@ -302,7 +309,8 @@ refused request changes nothing.
      - the frame is disarmed, withdrawn, or ended with /E/
 
 A BIND, COMMIT or CANCEL with no frame armed or on the wire is refused with
-``REFUSE_NOT_ARMED``. A BIND of an unused field is refused with
+``REFUSE_NOT_ARMED``. While a frame is armed or on the wire, up to and
+including its commit point, a BIND of an unused field is refused with
 ``REFUSE_BAD_FIELD``, and a BIND too late for its field with
 ``REFUSE_TOO_LATE``. A COMMIT of a frame already committed is refused with
 ``REFUSE_NOT_ARMED``, and a COMMIT in a cycle in which the session is not
@@ -371,6 +379,11 @@ the cycle after the ARM's request cycle. An ACK or window update whose last
 FCS byte is on ``xgmii_rxd_i`` in cycle ``c`` is seen by an ARM whose check
 cycle is ``c + 5`` or later, and never by one whose check cycle is ``c + 3``
 or earlier. With the check cycle in ``c + 4`` the order is free.
+
+Once the FIN of a session has passed its commit point, an ARM of the session
+is refused with ``REFUSE_CLOSE_PEND`` until the new state reaches the arm
+check, and with ``REFUSE_NOT_ESTAB`` after that. The order is free in the
+cycle of the change.
 
 Room and records freed by an ACK follow the reclaim of the retransmit buffer,
 which frees at most one record a cycle. A record whose resend is granted or
@@ -469,12 +482,12 @@ frame was committed first and the RST carries the advanced ``snd_nxt``.
 
 The frame counts as armed or on the wire until its commit point or its abort
 word. An ARM whose check cycle is at or before that cycle is refused with
-``REFUSE_SPEC_BUSY``, and a later one is checked as usual. A BIND in the
-commit point's cycle is refused with ``REFUSE_TOO_LATE`` and a later one with
-``REFUSE_NOT_ARMED``. A CANCEL from the commit point up to the frame's /T/
-word is refused with ``REFUSE_TOO_LATE`` and a later one with
-``REFUSE_NOT_ARMED``. Once a frame is disarmed, withdrawn or aborted, every
-BIND, COMMIT and CANCEL is refused with ``REFUSE_NOT_ARMED``.
+``REFUSE_SPEC_BUSY``, and a later one is checked as usual. A BIND of a used
+field in the commit point's cycle is refused with ``REFUSE_TOO_LATE`` and a
+later one with ``REFUSE_NOT_ARMED``. A CANCEL from the commit point up to the
+cycle after the frame's /T/ word is refused with ``REFUSE_TOO_LATE`` and a
+later one with ``REFUSE_NOT_ARMED``. Once a frame is disarmed, withdrawn or
+aborted, every BIND, COMMIT and CANCEL is refused with ``REFUSE_NOT_ARMED``.
 
 Disarm
 ~~~~~~
@@ -540,8 +553,10 @@ is all ones on every beat but the last. ``tuser`` is meaningful on the last
 beat only. It is high when the segment was accepted in order with every check
 good, and low when the segment must be discarded (bad FCS, bad checksum, out
 of order, partly old, or not acceptable in the session's state). A segment
-delivered with ``tuser`` high has been acknowledged or will be by the next ACK
-sent. A receive frame ends at its /T/ or at the first other control character
+delivered with ``tuser`` high is acknowledged by the first frame of its session
+whose descriptor the builder takes after the delivery. A frame prepared
+earlier (behind a long frame, or held through a port reservation) carries the
+older ``rcv_nxt``. A receive frame ends at its /T/ or at the first other control character
 after its start, such as an /E/, which also marks it bad. The last beat of its
 segment is presented no earlier than the cycle after that end, so a frame cut
 by /E/ in its payload ends its segment, with ``tuser`` low, before the bytes
@@ -635,16 +650,17 @@ and ``LEN - 1``) are the fixup word, and the template's stored payload sum is
 the ones' complement sum of its ``LEN`` bytes as written, with a zero byte
 appended when ``LEN`` is odd.
 
-Setting ``VALID`` makes the template armable. The write that sets it ends
-with SLVERR, and the template stays invalid, when ``LEN`` is below 3, when a
-used field has a width of 0 or above 8, reaches past offset ``LEN - 3`` into
-the fixup word, or overlaps another used field. You can rewrite the payload
-and descriptor of a template that is valid while it is not armed or on the
-wire, and its stored sums follow every write. A write of ``LEN`` or a field
-of a valid template that would break the rules above ends with SLVERR and
-changes nothing. A write to a template that is armed or on the wire ends with
-SLVERR and changes nothing. Each template write takes about 24 cycles before
-its response, because the stored sums are recomputed from the whole template.
+Setting ``VALID`` makes the template armable. The write that sets it ends with
+SLVERR, and the template stays invalid, when ``LEN`` is below 3 or above 256,
+when a used field has a width of 0 or above 8, reaches past offset ``LEN - 3``
+into the fixup word, or overlaps another used field. You can rewrite the
+payload and descriptor of a template that is valid while it is not armed or on
+the wire, and its stored sums follow every write. A write of ``LEN`` or a
+field of a valid template that would break the rules above ends with SLVERR
+and changes nothing. A write to a template that is armed or on the wire ends
+with SLVERR and changes nothing. Each template write takes about 24 cycles
+before its response, because the stored sums are recomputed from the whole
+template.
 
 Requests that meet
 ------------------
@@ -686,6 +702,10 @@ Requests that meet
        the kill. From the commit point on, the CANCEL is refused as
        `Commit point`_ gives and the frame completes and is committed as
        `Disarm`_ gives
+   * - CANCEL in cycle ``t`` and an order packet of the session
+     - a packet whose first beat is taken in ``t``, or in ``t + 1`` when the
+       CANCEL withdraws or aborts a committed frame, is dropped as
+       ODROP_SPEC, and a later one is decided without the frame
    * - CLOSE and an order packet still open
      - the FIN waits until the packet's last beat is committed or dropped
    * - an RST, ABORT or retry limit and an order packet still open

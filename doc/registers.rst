@@ -163,7 +163,9 @@ from zero after reset and wrap at 2^32.
      - Counts
    * - 0
      - RX_FRAMES
-     - Frames received on the 25GMII lane
+     - Frames that the receive MAC passes on. A start whose preamble holds a
+       control character, and a frame with no byte after the SFD, are not
+       counted
    * - 1
      - TX_FRAMES
      - Frames sent without an abort
@@ -354,7 +356,8 @@ them at any time.
      - [11]
      - RO
      - 0
-     - CLOSE is pending
+     - CLOSE is pending: set by an accepted CLOSE and held until the session
+       is CLOSED
    * -
      -
      - [12]
@@ -448,6 +451,10 @@ out of CLOSED. Until then the session counts as busy: a second OPEN, an ABORT
 and configuration writes end with SLVERR. Read the event queue dry of the
 session's CLOSED and RESET events before you open it again, so that its
 events always leave the queue in the order they happened.
+
+The order path sees an accepted CLOSE from the second cycle after its write
+response or, when a frame of the session was arriving, after that frame's
+receive event (:doc:`tcp`, Requests that meet on one session).
 
 Templates
 ---------

@@ -422,6 +422,16 @@ it is still unacknowledged. A walk that waits behind the walk of another
 session takes the records as they stand when it starts, which can include a
 frame committed after the expiry.
 
+Each session has at most one go-back and one fast retransmit waiting for the
+walk engine, and repeats merge into them. A go-back that starts while a fast
+retransmit of its session waits takes its place. An expiry or a third
+duplicate ACK while a walk of the session runs does not stop that walk. Its
+own walk starts from the head record after it, so a third duplicate ACK that
+reaches the walk engine after the go-back has started resends the head once
+more after that go-back. A go-back still waiting behind the walk of another
+session is not ended by an ACK that covers what it had outstanding. It starts
+later and resends whatever is outstanding then.
+
 ``rtx_busy_o[s]`` is high from the cycle after the expiry or duplicate ACK
 until the walk has ended and ``tx_note_i`` of class ``CLS_RTX`` has reported
 the last frame it handed out. Reclaim does not follow this bit. It pops the

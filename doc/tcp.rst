@@ -193,11 +193,6 @@ session stops.
      - kill, no RST, CLOSED
      - EVT_RESET
    * - SYN_SENT
-     - CLOSE
-     -
-     - kill, no frame, CLOSED
-     - EVT_CLOSED
-   * - SYN_SENT
      - ABORT
      -
      - kill, no frame, CLOSED
@@ -306,8 +301,9 @@ injected work is still waiting. An event whose compare falls in the cycle of
 the note is applied before the FIN (see `Requests that meet on one
 session`_).
 
-CLOSE in FIN_WAIT_1, FIN_WAIT_2, CLOSING, TIME_WAIT and LAST_ACK is accepted
-and has no effect. CLOSE and ABORT in CLOSED end with SLVERR. FIN_WAIT_2 has
+CLOSE is accepted only in ESTABLISHED and CLOSE_WAIT. In every other state it
+ends with SLVERR and changes nothing, so a SYN_SENT session is closed with
+ABORT. ABORT in CLOSED also ends with SLVERR. FIN_WAIT_2 has
 no timer, so a peer that never sends its FIN keeps the session there until
 you abort it.
 
@@ -398,13 +394,13 @@ advances or the timer expires, both of which clear the count.
 Sending data
 ------------
 
-Committed segments are sent in sequence order, each whole with the length
-and payload sum of its record. A segment is never split or merged. The next
-unsent segment (at ``snd_nxt``) may be sent when the session is in
-ESTABLISHED or CLOSE_WAIT and its length fits the usable window
-``snd_una`` + ``snd_wnd`` - ``snd_nxt``. Every data frame carries the ACK
-flag and the current ``rcv_nxt``, except a speculative frame, which carries
-the ``rcv_nxt`` of its arm.
+Committed segments are sent in sequence order, each whole with the length and
+payload sum of its record. A segment is never split or merged. The next unsent
+segment (at ``snd_nxt``) may be sent when the session is in ESTABLISHED or
+CLOSE_WAIT and its length fits the usable window ``snd_una`` + ``snd_wnd`` -
+``snd_nxt``. Every data frame carries the ACK flag and the ``rcv_nxt`` of the
+cycle in which the builder takes the frame's descriptor, except a speculative
+frame, which carries the ``rcv_nxt`` of its arm.
 
 New data is accepted into the sequence space only in ESTABLISHED with no
 CLOSE pending: an order packet is decided at its first beat and an ARM is
@@ -558,18 +554,20 @@ with the timer stopped, and restarted with ``RTO_INIT`` when an ACK advances
 When it expires with the backoff count equal to ``RETRY_LIMIT``, the session
 is killed as the state table gives. Otherwise the backoff count is
 incremented, the timer is set again with the doubled value (capped at
-``RTO_MAX``), the duplicate ACK count is cleared, EVT_RETRANSMIT is raised
-and a go-back retransmission starts: in SYN_SENT the SYN is sent again, and
-in a synchronized state every outstanding segment from the head record up to
+``RTO_MAX``), the duplicate ACK count is cleared, EVT_RETRANSMIT is raised and
+a go-back retransmission starts: in SYN_SENT the SYN is sent again, and in a
+synchronized state every outstanding segment from the head record up to
 ``snd_nxt`` is sent again whole, in order, followed by the FIN when it has
 been sent and is not yet acknowledged. A segment that an ACK covers wholly
 before its resend is granted is skipped. If no resend of the go-back has been
-granted by then, the go-back ends there, because that ACK restarted the
-timer, and the next expiry resends whatever is still outstanding. Once
-``snd_una`` = ``snd_nxt``, a go-back therefore ends within 3 cycles per
-remaining record, and the retransmission is no longer in progress when the
-last granted resend has passed its commit point. Retransmissions carry
-the current ``rcv_nxt``, are not held back by the peer window and never move
+granted by then, the go-back ends there, because that ACK restarted the timer,
+and the next expiry resends whatever is still outstanding. A go-back still
+waiting behind the walk of another session is not ended by an ACK that covers
+what it had outstanding. It starts later and resends whatever is outstanding
+then. Once ``snd_una`` = ``snd_nxt``, a running go-back ends within 3 cycles
+per remaining record, and the retransmission is no longer in progress when the
+last granted resend has passed its commit point. Retransmissions carry the
+current ``rcv_nxt``, are not held back by the peer window and never move
 ``snd_nxt``. With ``RETRY_LIMIT`` = 0 the first expiry kills the session.
 
 The probe timer runs while nothing is outstanding (``snd_una`` = ``snd_nxt``)
