@@ -20,6 +20,7 @@ module yl_spec_build
     input  spec_sched_t                spec_i,
     input  logic                       prep_valid_i,
     input  tx_desc_t                   prep_desc_i,
+    input  logic                       prep_withdraw_i,
     output logic                       prep_ready_o,
     output logic                       prep_done_o,
     output seq_t                       frame_ack_o,
@@ -258,13 +259,16 @@ module yl_spec_build
 
   // Drop a frame of the armed session, which would carry a stale sequence after the armed frame.
   // A pure ACK is kept until the frame is committed or the port reserved, because until then it
-  // can only start ahead of the armed frame, at the same sequence.
+  // can only start ahead of the armed frame, at the same sequence. Drop a frame the scheduler
+  // withdraws as well.
   logic drop_q;
   logic drop_now;
+  logic drop_armed;
   logic prepared;
 
-  assign drop_now = slot_busy_q && !start && spec_i.armed && (p_session_q == spec_i.session) &&
-                    (spec_i.ack_hold || !p_pure_ack_q);
+  assign drop_armed = spec_i.armed && (p_session_q == spec_i.session) &&
+                      (spec_i.ack_hold || !p_pure_ack_q);
+  assign drop_now = slot_busy_q && !start && (drop_armed || prep_withdraw_i);
   assign prepared = hdr_done_q && (pre_rx_q == p_pre_need);
 
   // Prep slot control, a dropped frame finishes its reads before the slot is freed

@@ -105,6 +105,7 @@ module yl_toe
   tmr_status_t   tmr_status     [NumSessions];
   arm_status_t   arm_status     [NumSessions];
   sched_status_t sched_status   [NumSessions];
+  seq_t          sched_iss      [NumSessions];
 
   // Receive path
   logic         rx_valid;
@@ -169,6 +170,7 @@ module yl_toe
   spec_sched_t  spec_sched;
   logic         prep_valid;
   tx_desc_t     prep_desc;
+  logic         prep_withdraw;
   logic         prep_ready;
   logic         prep_done;
   seq_t         frame_ack;
@@ -200,6 +202,7 @@ module yl_toe
     assign tmr_status[s]   = tmr_status_view(status[s]);
     assign arm_status[s]   = arm_status_view(status[s]);
     assign sched_status[s] = sched_status_view(status[s]);
+    assign sched_iss[s]    = sess_cfg[s].iss;
   end
 
   // Tuple match enable for every open session
@@ -341,6 +344,7 @@ module yl_toe
     .cmd_i          (cmd),
     .kill_i         (kill),
     .status_i       (sched_status),
+    .iss_i          (sched_iss),
     .data_req_i     (data_req),
     .ctl_req_i      (ctl_req),
     .ctl_kind_i     (ctl_kind),
@@ -355,6 +359,7 @@ module yl_toe
     .spec_i         (spec_sched),
     .prep_valid_o   (prep_valid),
     .prep_desc_o    (prep_desc),
+    .prep_withdraw_o(prep_withdraw),
     .prep_ready_i   (prep_ready),
     .prep_done_i    (prep_done),
     .frame_ack_i    (frame_ack),
@@ -398,6 +403,7 @@ module yl_toe
     .spec_sched_o        (spec_sched),
     .prep_valid_i        (prep_valid),
     .prep_desc_i         (prep_desc),
+    .prep_withdraw_i     (prep_withdraw),
     .prep_ready_o        (prep_ready),
     .prep_done_o         (prep_done),
     .frame_ack_o         (frame_ack),

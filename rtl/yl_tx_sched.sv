@@ -15,6 +15,7 @@ module yl_tx_sched
     input  cmd_t                            cmd_i,
     input  kill_t                           kill_i,
     input  sched_status_t                   status_i       [NumSessions],
+    input  seq_t                            iss_i          [NumSessions],
     input  logic          [NumSessions-1:0] data_req_i,
     input  logic          [NumSessions-1:0] ctl_req_i,
     input  ctl_kind_e                       ctl_kind_i     [NumSessions],
@@ -29,6 +30,7 @@ module yl_tx_sched
     input  spec_sched_t                     spec_i,
     output logic                            prep_valid_o,
     output tx_desc_t                        prep_desc_o,
+    output logic                            prep_withdraw_o,
     input  logic                            prep_ready_i,
     input  logic                            prep_done_i,
     input  seq_t                            frame_ack_i,
@@ -155,6 +157,8 @@ module yl_tx_sched
   end
 
   // Eligibility
+  logic                     spec_flight_q;
+  session_t                 spec_flight_session_q;
   logic [  NumSessions-1:0] in_flight_q;
   logic [  NumSessions-1:0] spec_flight_mask;
   logic [  NumSessions-1:0] busy;
@@ -219,13 +223,27 @@ module yl_tx_sched
   // builder drops that frame.
   // Take a retransmission only while it is still offered, because an offer covered by an ACK in
   // the meantime is withdrawn and its record can be reclaimed.
-  assign class_has[SlotRtx] = rtx_pick_q && rtx_req_valid_i && !killed[rtx_req_q.session];
-  assign class_has[SlotData] = data_pick_q.found && !killed[data_pick_q.session];
-  assign class_has[SlotCtrl] = ctl_pick_q.found
-                            && !(killed[ctl_pick_q.session] && !ctl_rst[ctl_pick_q.session]);
+  // Drop picks of the session whose speculative frame started in the cycle before. The compare
+  // reads registered sessions only, so it stays off the kill path.
+  logic [NumClasses-1:0] class_spec;
+
   assign class_session[SlotRtx]  = rtx_req_q.session;
   assign class_session[SlotData] = data_pick_q.session;
   assign class_session[SlotCtrl] = ctl_pick_q.session;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      class_spec[c] = spec_flight_q && (spec_flight_session_q == class_session[c]);
+    end
+  end
+
+  assign class_has[SlotRtx] = rtx_pick_q && rtx_req_valid_i && !killed[rtx_req_q.session]
+                           && !class_spec[SlotRtx];
+  assign class_has[SlotData] = data_pick_q.found && !killed[data_pick_q.session]
+                            && !class_spec[SlotData];
+  assign class_has[SlotCtrl] = ctl_pick_q.found
+                            && !(killed[ctl_pick_q.session] && !ctl_rst[ctl_pick_q.session])
+                            && !class_spec[SlotCtrl];
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -333,7 +351,7 @@ module yl_tx_sched
       end
       default: begin
         unique case (sel_q.kind)
-          CTL_SYN:        desc.seq = sel_snd_una;
+          CTL_SYN:        desc.seq = iss_i[sel_q.session];
           CTL_FIN:        desc.seq = sel_tail;
           CTL_PROBE:      desc.seq = sel_snd_una - seq_t'(1);
           CTL_RST_ANSWER: desc.seq = sel_q.answer_seq;
@@ -373,7 +391,7 @@ module yl_tx_sched
   assign ord_grant  = start_ok_next_i && prep_done_i && !tx_start_q && !spec_i.go
                    && !spec_i.reserve;
 
-  // The builder frees its slot without a start only when it drops a frame of the armed session
+  // The builder frees its slot without a start only when it drops or withdraws a frame
   assign slot_drop = slot_full_q && prep_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -436,8 +454,6 @@ module yl_tx_sched
   logic     clear_valid_q;
   logic     clear_spec_q;
   session_t clear_session_q;
-  logic     spec_flight_q;
-  session_t spec_flight_session_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,6 +500,47 @@ module yl_tx_sched
   end
 
   assign in_flight_o = in_flight_q | spec_flight_mask;
+
+  // Recheck the decided frame until it starts. sel_q names it from the decision to its start or
+  // drop, because no other frame is decided meanwhile.
+  logic      pending;
+  logic      stale;
+  logic      recheck_kind;
+  logic      ctl_req_now;
+  ctl_kind_e ctl_kind_now;
+  logic      withdraw_q;
+
+  assign pending      = sel_q.valid || prep_valid_q || slot_full_q;
+  assign ctl_req_now  = ctl_req_q[sel_q.session];
+  assign ctl_kind_now = ctl_kind_q[sel_q.session];
+  assign recheck_kind = sel_q.kind == CTL_SYN || sel_q.kind == CTL_FIN || sel_q.kind == CTL_PROBE;
+
+  // Withdraw a control frame no longer owed, data the window no longer takes, and every frame
+  // whose session has started its speculative frame since the decision
+  always_comb begin
+    stale = 1'b0;
+    if (sel_q.cls == CLS_CTRL && recheck_kind) begin
+      stale = !ctl_req_now || ctl_kind_now != sel_q.kind;
+    end
+    if (sel_q.cls == CLS_DATA) begin
+      stale = !data_req_q[sel_q.session];
+    end
+    if (spec_flight_q && spec_flight_session_q == sel_q.session) begin
+      stale = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      withdraw_q <= 1'b0;
+    end else if (decide || (tx_start_q && !tx_start_spec_q) || slot_drop) begin
+      withdraw_q <= 1'b0;
+    end else if (pending && stale) begin
+      withdraw_q <= 1'b1;
+    end
+  end
+
+  assign prep_withdraw_o = withdraw_q;
 
   // Killed sessions whose kill RST has started since their last OPEN
   logic     [NumSessions-1:0] rst_started_q;
@@ -536,9 +593,16 @@ module yl_tx_sched
                             held_desc_q.kind == CTL_ACK),
              clk_i, rst_ni)
 
-  // Arms are refused for unsent data and retransmissions, so only a pure ACK or a probe is dropped
-  `YL_ASSERT(a_drop_control,
-             slot_drop |-> held_desc_q.cls == CLS_CTRL && (held_desc_q.kind == CTL_ACK || held_desc_q.kind == CTL_PROBE),
+  // Arms are refused while a retransmission is pending, and a retransmission is never rechecked
+  `YL_ASSERT(a_rtx_kept, slot_drop |-> held_desc_q.cls != CLS_RTX, clk_i, rst_ni)
+  `YL_ASSERT(a_withdraw_pending, withdraw_q |-> pending, clk_i, rst_ni)
+  `YL_ASSERT(a_syn_iss,
+             tx_start_q && !tx_start_spec_q && held_desc_q.cls == CLS_CTRL &&
+             held_desc_q.kind == CTL_SYN |-> held_desc_q.seq == iss_i[held_desc_q.session],
+             clk_i, rst_ni)
+  `YL_ASSERT(a_no_start_behind_spec,
+             tx_start_q && !tx_start_spec_q |-> !(spec_flight_q &&
+                                                  spec_flight_session_q == held_desc_q.session),
              clk_i, rst_ni)
 
   // Kill: nothing of the session follows its kill RST until the next OPEN

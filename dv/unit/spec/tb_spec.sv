@@ -96,6 +96,7 @@ module tb_spec;
       .spec_sched_o        (spec_sched),
       .prep_valid_i        (1'b0),
       .prep_desc_i         ('0),
+      .prep_withdraw_i     (1'b0),
       .prep_ready_o        (prep_ready),
       .prep_done_o         (prep_done),
       .frame_ack_o         (frame_ack),

@@ -15,13 +15,17 @@ module tb_tx;
   hdr_cfg_t      hdr_cfg     [NUM_SESSIONS];
   arm_status_t   arm_status  [NUM_SESSIONS];
   sched_status_t sched_status[NUM_SESSIONS];
+  seq_t          iss         [NUM_SESSIONS];
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_views
     assign build_cfg[s]    = build_cfg_view(vif.sess_cfg[s]);
     assign hdr_cfg[s]      = hdr_cfg_view(vif.sess_cfg[s]);
     assign arm_status[s]   = arm_status_view(vif.status[s]);
     assign sched_status[s] = sched_status_view(vif.status[s]);
+    assign iss[s]          = vif.sess_cfg[s].iss;
   end
+
+  logic prep_withdraw;
 
   yl_tx_sched #(
       .NumSessions(NUM_SESSIONS)
@@ -33,6 +37,7 @@ module tb_tx;
       .cmd_i          (vif.cmd),
       .kill_i         ('0),
       .status_i       (sched_status),
+      .iss_i          (iss),
       .data_req_i     (vif.data_req),
       .ctl_req_i      (vif.ctl_req),
       .ctl_kind_i     (vif.ctl_kind),
@@ -47,6 +52,7 @@ module tb_tx;
       .spec_i         (vif.spec_sched),
       .prep_valid_o   (vif.prep_valid),
       .prep_desc_o    (vif.prep_desc),
+      .prep_withdraw_o(prep_withdraw),
       .prep_ready_i   (vif.prep_ready),
       .prep_done_i    (vif.prep_done),
       .frame_ack_i    (vif.frame_ack),
@@ -122,6 +128,7 @@ module tb_tx;
       .spec_sched_o        (vif.spec_sched),
       .prep_valid_i        (vif.prep_valid),
       .prep_desc_i         (vif.prep_desc),
+      .prep_withdraw_i     (prep_withdraw),
       .prep_ready_o        (vif.prep_ready),
       .prep_done_o         (vif.prep_done),
       .frame_ack_o         (vif.frame_ack),

@@ -659,7 +659,7 @@ package tb_tx_pkg;
           if (!m.ctl_pending) fail("control grant without a request");
           if (d.kind != (m.rst_answer ? CTL_RST_ANSWER : m.ctl_kind)) fail("control kind");
           case (d.kind)
-            CTL_SYN:        want = m.snd_una_prev;
+            CTL_SYN:        want = m.cfg.iss;
             CTL_FIN:        want = vif.status[d.session].commit_tail;
             CTL_PROBE:      want = m.snd_una_prev - 1;
             CTL_RST_ANSWER: want = m.rst_seq;

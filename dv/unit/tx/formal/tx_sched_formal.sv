@@ -12,6 +12,7 @@ module tx_sched_formal
     input logic          [NumSessions-1:0]      ctl_req_i,
     input logic          [NumSessions-1:0][2:0] ctl_kind_i,
     input sched_status_t [NumSessions-1:0]      status_i,
+    input seq_t          [NumSessions-1:0]      iss_i,
     input len_t          [NumSessions-1:0]      unsent_len_i,
     input csum_t         [NumSessions-1:0]      unsent_sum_i,
     input logic                                 rtx_req_valid_i,
@@ -35,6 +36,7 @@ module tx_sched_formal
   localparam int unsigned Settle = 4;
 
   sched_status_t                   status        [NumSessions];
+  seq_t                            iss           [NumSessions];
   ctl_kind_e                       ctl_kind      [NumSessions];
   seq_t                            no_answer_seq [NumSessions];
   len_t                            unsent_len    [NumSessions];
@@ -42,6 +44,7 @@ module tx_sched_formal
   logic                            rtx_req_pop;
   logic                            prep_valid;
   tx_desc_t                        prep_desc;
+  logic                            prep_withdraw;
   logic                            prep_ready;
   logic                            prep_done;
   logic                            tx_start;
@@ -66,6 +69,7 @@ module tx_sched_formal
 
   for (genvar s = 0; s < NumSessions; s++) begin : g_inputs
     assign status[s]     = status_i[s];
+    assign iss[s]        = iss_i[s];
     assign ctl_kind[s]   = ctl_kind_e'(ctl_kind_i[s]);
     assign unsent_len[s] = unsent_len_i[s];
     assign unsent_sum[s] = unsent_sum_i[s];
@@ -85,6 +89,7 @@ module tx_sched_formal
       .cmd_i          ('0),
       .kill_i         (kill),
       .status_i       (status),
+      .iss_i          (iss),
       .data_req_i     (data_req_i),
       .ctl_req_i      (ctl_req_i),
       .ctl_kind_i     (ctl_kind),
@@ -99,6 +104,7 @@ module tx_sched_formal
       .spec_i         (spec),
       .prep_valid_o   (prep_valid),
       .prep_desc_o    (prep_desc),
+      .prep_withdraw_o(prep_withdraw),
       .prep_ready_i   (prep_ready),
       .prep_done_i    (prep_done),
       .frame_ack_i    (frame_ack_i),
@@ -121,7 +127,7 @@ module tx_sched_formal
   end
 
   // Builder and MAC models, the builder drops a frame of the armed session but a pure ACK
-  // decided while ack_hold was low
+  // decided while ack_hold was low, and a frame the scheduler withdraws
   logic                     slot_busy_q;
   session_t                 slot_session_q;
   logic                     slot_rst_q;
@@ -136,8 +142,8 @@ module tx_sched_formal
 
   assign hs = prep_valid && prep_ready;
   assign ord_start = tx_start && !tx_start_spec;
-  assign drop       = slot_busy_q && spec.armed && spec.session == slot_session_q && !ord_start
-                   && (spec.ack_hold || !slot_ack_q);
+  assign drop       = slot_busy_q && !ord_start && (prep_withdraw || (spec.armed
+                   && spec.session == slot_session_q && (spec.ack_hold || !slot_ack_q)));
   assign prep_ready = !slot_busy_q;
   assign prep_done = slot_busy_q && !prep_delay_i && !drop;
   assign frame_end = wire_busy_q && wire_left_q == '0;

@@ -63,6 +63,8 @@ module tb_sched;
   logic         [          15:0] mss          [Sessions];
   seq_t                          rcv_nxt      [Sessions];
   sched_status_t                 sched_status [Sessions];
+  seq_t                          sess_iss     [Sessions];
+  logic                          prep_withdraw;
 
   for (genvar s = 0; s < Sessions; s++) begin : g_sess
     assign mss[s]          = 16'd1460;
@@ -80,6 +82,7 @@ module tb_sched;
       .cmd_i          (cmd),
       .kill_i         (kill),
       .status_i       (sched_status),
+      .iss_i          (sess_iss),
       .data_req_i     (data_req),
       .ctl_req_i      (ctl_req),
       .ctl_kind_i     (ctl_kind),
@@ -94,6 +97,7 @@ module tb_sched;
       .spec_i         (spec),
       .prep_valid_o   (prep_valid),
       .prep_desc_o    (prep_desc),
+      .prep_withdraw_o(prep_withdraw),
       .prep_ready_i   (prep_ready),
       .prep_done_i    (prep_done),
       .frame_ack_i    (frame_ack),
@@ -102,6 +106,7 @@ module tb_sched;
       .tx_start_o     (tx_start),
       .tx_start_spec_o(tx_start_spec),
       .tx_note_o      (tx_note),
+      .tx_take_o      (),
       .in_flight_o    (in_flight)
   );
 
@@ -118,6 +123,7 @@ module tb_sched;
       .spec_i              (spec),
       .prep_valid_i        (prep_valid),
       .prep_desc_i         (prep_desc),
+      .prep_withdraw_i     (prep_withdraw),
       .prep_ready_o        (prep_ready),
       .prep_done_o         (prep_done),
       .frame_ack_o         (build_ack),
@@ -299,6 +305,7 @@ module tb_sched;
       status[s].snd_nxt = status[s].snd_una;
       status[s].commit_tail = status[s].snd_una;
       status[s].rcv_nxt = seq_t'(32'h0A00_0000 + s);
+      sess_iss[s] = status[s].snd_una;
     end
   endtask
 
@@ -719,6 +726,7 @@ module tb_sched;
     status[1].snd_una = iss;
     status[1].snd_nxt = iss + 1;
     status[1].commit_tail = iss + 1;
+    sess_iss[1] = iss;
     for (int i = 0; i < Frames; i++) begin
       want_kind[i] = (i % 2 == 0) ? CTL_RST_ANSWER : CTL_SYN;
       want_seq[i]  = (i % 2 == 0) ? seq_t'(32'h2000_0000 + 32'h0101_0101 * i) : iss;
