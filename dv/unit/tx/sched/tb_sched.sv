@@ -65,6 +65,7 @@ module tb_sched;
   sched_status_t                 sched_status [Sessions];
   seq_t                          sess_iss     [Sessions];
   logic                          prep_withdraw;
+  tx_take_t                      take;
 
   for (genvar s = 0; s < Sessions; s++) begin : g_sess
     assign mss[s]          = 16'd1460;
@@ -106,7 +107,7 @@ module tb_sched;
       .tx_start_o     (tx_start),
       .tx_start_spec_o(tx_start_spec),
       .tx_note_o      (tx_note),
-      .tx_take_o      (),
+      .tx_take_o      (take),
       .in_flight_o    (in_flight)
   );
 
@@ -217,6 +218,8 @@ module tb_sched;
   int          note_at     [$];
   int          sof_at      [$];
   int          pop_at      [$];
+  tx_take_t    takes       [$];
+  int          take_at     [$];
   logic [63:0] txd_at      [int];
   logic [ 7:0] txc_at      [int];
   logic        ok_at       [int];
@@ -252,6 +255,10 @@ module tb_sched;
         note_at.push_back(cycle);
       end
       if (rtx_req_pop) pop_at.push_back(cycle);
+      if (take.valid) begin
+        takes.push_back(take);
+        take_at.push_back(cycle);
+      end
 
       // Words from /S/ through /T/ or /E/, and the lane of the terminate character
       if (txc[0] && txd[7:0] == XGMII_START) begin
@@ -323,6 +330,8 @@ module tb_sched;
     note_at.delete();
     sof_at.delete();
     pop_at.delete();
+    takes.delete();
+    take_at.delete();
     word_count.delete();
     term_lane.delete();
     words_open = 0;
@@ -762,6 +771,131 @@ module tb_sched;
     $display("[answer] %0d frames: answers at their own sequence, SYNs at snd_una", Frames);
   endtask
 
+  // Decided frames that are no longer valid never start, wherever they wait
+  task automatic test_recheck();
+    ctl_kind_e kinds[3] = '{CTL_SYN, CTL_FIN, CTL_PROBE};
+    seq_t iss;
+    int since;
+    int found;
+
+    // A control frame no longer owed while the port is reserved
+    foreach (kinds[k]) begin
+      reset_all();
+      $display("[recheck] %s prepared behind a reservation, then no longer owed", kinds[k].name());
+      iss = 32'h7FFF_FFF0;
+      sess_iss[1] = iss;
+      status[1].state = (kinds[k] == CTL_SYN) ? TCP_SYN_SENT : TCP_ESTABLISHED;
+      status[1].snd_una = iss;
+      status[1].snd_nxt = iss + 1;
+      status[1].commit_tail = iss + 1;
+      arm(2, 1'b1);
+      step(4);
+      since = cycle;
+      ctl_req[1] = 1'b1;
+      ctl_kind[1] = kinds[k];
+
+      // A SYN takes the ISS, even when snd_una has moved before its descriptor is built
+      if (kinds[k] == CTL_SYN) begin
+        step(2);
+        status[1].snd_una = iss + 1;
+      end
+      for (int i = 0; i < Timeout && !(prep_done && slot_desc.session == 1); i++) step();
+      if (!prep_done || slot_desc.kind != kinds[k]) fail("control frame not prepared");
+      if (kinds[k] == CTL_SYN && slot_desc.seq != iss) fail("SYN descriptor without the ISS");
+
+      // The peer's segment moves the session on, and only an ACK is owed
+      status[1].state = TCP_ESTABLISHED;
+      status[1].snd_una = iss + 1;
+      ctl_kind[1] = CTL_ACK;
+      for (int i = 0; i < 40 && !(prep_done && slot_desc.kind == CTL_ACK); i++) step();
+      found = 0;
+      foreach (accepted[i]) if (accepted[i].session == 1 && accepted_at[i] >= since) found++;
+      if (found != 2 || slot_desc.kind != CTL_ACK || !prep_done) begin
+        fail("pure ACK not prepared in place of the withdrawn frame");
+      end
+      disarm();
+      step(80);
+      found = 0;
+      foreach (starts[i]) begin
+        if (starts[i].session != 1 || starts[i].cycle < since) continue;
+        found++;
+        if (starts[i].cls != CLS_CTRL || starts[i].kind != CTL_ACK)
+          fail($sformatf("%s started after it was no longer owed", starts[i].kind.name()));
+        else if (slot_desc.seq != iss + 1) fail("pure ACK at a stale sequence");
+      end
+      if (found != 1) fail($sformatf("%0d frames of the session, expected one pure ACK", found));
+      foreach (notes[i]) if (notes[i].session == 1 && notes[i].kind != CTL_ACK) fail("note of a withdrawn frame");
+      $display("[recheck] cycle %0d: %s withdrawn, one pure ACK sent", cycle, kinds[k].name());
+    end
+
+    // Data whose window closes while the port is reserved
+    reset_all();
+    $display("[recheck] data prepared behind a reservation, then the window closes");
+    arm(2, 1'b1);
+    step(4);
+    since = cycle;
+    data_req[0] = 1'b1;
+    unsent_len[0] = 16'd1400;
+    for (int i = 0; i < Timeout && !(prep_done && slot_desc.session == 0); i++) step();
+    if (!prep_done || slot_desc.cls != CLS_DATA) fail("data frame not prepared");
+    data_req[0] = 1'b0;
+    step(12);
+    if (in_flight[0]) fail("in-flight bit of the withdrawn frame still set");
+    if (!prep_ready) fail("prep slot not freed by the withdrawal");
+    disarm();
+    step(200);
+    if (count_starts(0, since) != 0) fail("data started into a closed window");
+    data_req[0] = 1'b1;
+    step(300);
+    if (count_starts(0, since) != 1) fail("data not sent once the window opened");
+    if (notes.size() != 1 || notes[0].cls != CLS_DATA) fail("one data note expected");
+    $display("[recheck] cycle %0d: data withdrawn, sent once the window opened", cycle);
+
+    // A pure ACK decided around the commit of an unreserved armed frame of its session
+    for (int offset = 0; offset <= 12; offset++) begin
+      int commit_at;
+      int start_at;
+      int note_cycle;
+      reset_all();
+      $display("[recheck] pure ACK owed %0d cycles before the commit of its session", offset);
+      arm(1, 1'b0);
+      step(6);
+      since = cycle;
+      ctl_req[1] = 1'b1;
+      step(offset);
+
+      // ack_hold follows the commit by a cycle, as the arm unit registers it
+      spec.go = 1'b1;
+      commit_at = cycle;
+      start_at = -1;
+      step();
+      spec.ack_hold = 1'b1;
+      for (int i = 0; i < Timeout && !tx_start_spec; i++) step();
+      if (tx_start_spec) start_at = cycle;
+      else fail("speculative frame never started");
+      disarm();
+      step(80);
+      note_cycle = -1;
+      foreach (notes[i]) if (notes[i].cls == CLS_SPEC) note_cycle = note_at[i];
+      if (note_cycle < 0) fail("speculative frame not noted");
+      found = 0;
+      foreach (starts[i]) begin
+        if (starts[i].session != 1 || starts[i].spec || starts[i].cycle < since) continue;
+        found++;
+        if (starts[i].cycle > start_at) begin
+          int taken = -1;
+          foreach (takes[t]) if (takes[t].session == 1 && take_at[t] < starts[i].cycle) taken = take_at[t];
+          if (taken <= note_cycle)
+            fail($sformatf("pure ACK taken at %0d started after the armed frame noted at %0d",
+                           taken, note_cycle));
+        end
+      end
+      if (found != 1) fail($sformatf("%0d pure ACKs of the session, expected one", found));
+      $display("[recheck] commit %0d, armed frame %0d, noted %0d, pure ACK %0d", commit_at,
+               start_at, note_cycle, last_start(1, 1'b0));
+    end
+  endtask
+
   initial begin
     string name;
     errors = 0;
@@ -777,6 +911,7 @@ module tb_sched;
       "busy_bound": test_busy_bound();
       "kill": test_kill();
       "answer": test_answer();
+      "recheck": test_recheck();
       default: fail($sformatf("unknown test %s", name));
     endcase
     step(20);
