@@ -91,8 +91,7 @@ Descriptor                Sequence
 ``CLS_RTX``               as given by ``rtx_req``
 ``CLS_DATA``              ``snd_nxt``, with ``len`` and ``sum`` from ``unsent_len[s]``
                           and ``unsent_sum[s]``
-``CTL_SYN``               ``snd_una``, which is the ISS for the first SYN and every
-                          SYN sent again
+``CTL_SYN``               ``iss[s]`` from the session configuration
 ``CTL_PROBE``             ``snd_una - 1``
 ``CTL_FIN``               the commit tail, which is ``snd_nxt`` for the first FIN and
                           ``snd_nxt - 1`` for every FIN sent again
@@ -130,9 +129,10 @@ A frame whose grant register is already set still starts, so the last
 ordinary ``tx_start`` can be in the cycle in which ``reserve`` rises. A
 prepared ordinary frame stays in the prep slot while the port is reserved or
 the armed frame goes ahead of it, and starts in the first allowed slot after
-that. Decisions go on while the port is reserved, so the next ordinary frame
-is ready when the reservation ends. ``go`` is combinational from the strategy
-port and reaches only the grant register and the speculative in-flight bit.
+that unless it is withdrawn meanwhile (see `Recheck`_). Decisions go on
+while the port is reserved, so the next ordinary frame is ready when the
+reservation ends. ``go`` is combinational from the strategy port and
+reaches only the grant register and the speculative in-flight bit.
 
 At the speculative ``tx_start`` the scheduler takes the session, sequence
 and length of the frame from ``spec_sched`` for its send note, and marks the
@@ -164,10 +164,11 @@ blocks an ordinary grant in that cycle, so a pure ACK granted before the
 commit delays the armed frame by at most that one frame.
 
 A frame of the armed session that is already decided when the arm lands or
-the commit arrives is dropped in the prep slot as :doc:`units` describes. It
-is decided again after the disarm, because the need for an ACK is recomputed
-from ``rcv_nxt != ack_sent`` and a window probe stays owed until its note.
-An assertion checks that only a pure ACK or a window probe is dropped.
+the commit arrives is dropped in the prep slot as :doc:`units` describes. A
+pure ACK decided while ``ack_hold`` is low and still waiting when the armed
+frame starts is withdrawn (see `Recheck`_). Either is decided again later,
+because every request stays owed until its note. An assertion checks that a
+retransmission is never dropped.
 
 A kill squashes every registered offer and pick of the session, and a pick
 registered before the kill is dropped at the decision in the kill cycle.
@@ -175,6 +176,49 @@ Frames decided before the kill start ahead of its RST, and an assertion
 checks at every ``tx_start`` that no frame of the session but a SYN_SENT
 answer follows its kill RST (``CTL_RST``) until the next OPEN. An answer still owed when ABORT closes the session is the only frame it
 can send before the next OPEN.
+
+Recheck
+~~~~~~~
+
+Until its ``tx_start``, the decided ordinary frame is checked again in every
+cycle against the registered requests of its session (``ctl_req_q``,
+``ctl_kind_q``, ``data_req_q``) and the speculative in-flight bit, and
+withdrawn when it is no longer valid:
+
+==========================================  ====================================
+Frame                                       Withdrawn when
+==========================================  ====================================
+``CTL_SYN``, ``CTL_FIN``, ``CTL_PROBE``     the session no longer requests
+                                            control, or requests another kind
+``CLS_DATA``                                ``data_req_q[s]`` is low, so the
+                                            window no longer takes the segment
+any class                                   the speculative frame of the session
+                                            has started since the decision, so
+                                            the sequence number read at the
+                                            build is stale
+==========================================  ====================================
+
+The check reads ``sel_q``, which holds the decided frame from the decision to
+its start or drop in the sel stage, the prep register and the builder slot
+alike. A stale frame sets the register ``prep_withdraw``, and ``yl_spec_build``
+drops the frame as it drops a frame of the armed session: ``prep_done`` falls
+in the same cycle, the template and bank reads finish, and the slot is freed
+without a ``tx_start``. The scheduler then clears ``in_flight`` and sends no
+note, so the request stays owed and is decided again. A request that changes
+in cycle ``n`` withdraws its frame unless the frame's ``tx_start`` is in
+``n + 2`` or earlier. A frame reported on ``tx_take`` is therefore either
+noted or withdrawn, and a later ``tx_take`` of its session replaces a
+withdrawn one.
+
+A pure ACK, an RST and an RST answer stay valid while their session is not
+sending, so they are withdrawn only by the speculative rule. A retransmission
+is never withdrawn, because an ARM is refused while its session has one
+pending and ``yl_rtx`` keeps ``rtx_busy`` until the note of every frame it
+handed out. A segment that an ACK covers wholly while its resend waits in the
+prep slot is therefore still sent.
+
+A SYN always carries the ISS, which an assertion checks at its start, because
+``snd_una`` moves to ISS + 1 when the SYN-ACK is accepted.
 
 Priority and aging
 ~~~~~~~~~~~~~~~~~~
@@ -234,7 +278,10 @@ frame decided or on the wire. ``in_flight`` as published also includes the
 session of the speculative frame from its ``tx_start`` until two cycles
 after its note.
 
-An OPEN in the decision cycle for that same session blocks the decision. The
+The decision drops a pick of the session whose speculative frame started in
+the cycle before, by comparing the registered session of the speculative
+in-flight bit with the registered pick of each class. An OPEN in the decision
+cycle for that same session blocks the decision. The
 retransmit head is not taken again for two cycles after a pop, so
 ``yl_rtx`` must present its next head on ``rtx_req`` within two cycles of
 ``rtx_req_pop``. The head is picked from the registered copy of ``rtx_req``,
@@ -299,6 +346,8 @@ isolated refused read (``bank_rd_ready`` low) never delays a word.
                                                            ``tx_start`` or drop
    ``prep_done``                         builder,          word 0 can be presented
                                          scheduler
+   ``prep_withdraw``                     scheduler,        drop the frame in the prep slot
+                                         builder           (see `Recheck`_)
    ``frame_ack``                         builder,          ACK field of the frame last
                                          scheduler         started
    ``tx_start``                          scheduler,        grant register, one cycle
@@ -507,7 +556,9 @@ of 0.
 ``yl_mac_tx`` at four sessions. It drives ``spec_sched``, ``kill`` and
 ``mac_abort`` itself, stands in for the staging buffer with a fixed 12-word
 frame, and checks the lane word by word against cycles taken from the unit
-contracts and the 25GMII timing.
+contracts and the 25GMII timing. Its ``recheck`` test changes the requests
+of a frame that waits behind a reservation and commits an armed frame at
+every offset from a pure ACK of its session.
 
 .. table:: Measured results, from ``make test``
 

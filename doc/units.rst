@@ -120,6 +120,8 @@ unit's ports. The split is wiring and adds no cycle.
 
 yl_host takes the whole ``status`` array, because its two readers together
 need every field and two views would carry the shared ones twice.
+yl_tx_sched also takes ``iss`` of every session configuration (32 bits a
+session), the sequence number of every SYN it sends.
 
 Commands
 --------
@@ -213,6 +215,16 @@ yl_rtx apply it in the next cycle. The scheduler keeps the session's
 ``in_flight`` bit set until the note is visible in its request register, so a
 session is never granted on stale state.
 
+A decided ordinary frame can wait in the prep slot, so the scheduler checks it
+again in every cycle until its ``tx_start``, and withdraws it when it is no
+longer owed, when the window no longer takes its data, or when the session's
+speculative frame has started since the decision (rules in :doc:`tx`). The
+register ``prep_withdraw`` makes yl_spec_tx drop the frame as it drops a frame
+of the armed session (see `Speculative frame`_). ``tx_take`` reports the
+decided frame in the cycle after the decision. Each frame reported there is
+either noted on ``tx_note`` or withdrawn without a note, and the session's
+next ``tx_take`` replaces a withdrawn one.
+
 Speculative frame
 -----------------
 
@@ -278,14 +290,17 @@ the frame in yl_spec_tx, which then raises ``strat_disarm_o`` and an
 ARM_REFUSED event.
 
 yl_tx_sched decides no frame of the session of ``spec_sched`` from picks made
-while ``armed`` is high, nor while its speculative frame is in flight. A
-frame of that session that is already decided, or decided in the first
-``armed`` cycle, is dropped by yl_spec_build: ``prep_done`` stays low and the
-prep slot is freed without a ``tx_start``, and yl_tx_sched then clears the
-session's ``in_flight`` bit. Only a pure ACK or a window probe can be dropped,
-because the arm checks refuse a session with unsent data or a retransmission.
-A pure ACK is exempt from both rules while ``spec_sched.ack_hold`` is low,
-that is while the armed frame is neither committed nor reserving the port.
+while ``armed`` is high, and none at all while its speculative frame is in
+flight, from the cycle of the speculative ``tx_start`` on. A frame of that session that is
+already decided, or decided in the first ``armed`` cycle, is dropped by
+yl_spec_build while ``armed`` is high, and withdrawn by yl_tx_sched if it is
+still waiting when the speculative frame starts. A dropped frame keeps
+``prep_done`` low, finishes its template and bank reads, and frees the prep
+slot without a ``tx_start``, and yl_tx_sched then clears the session's
+``in_flight`` bit. A pure ACK is exempt from the ``armed`` rule while
+``spec_sched.ack_hold`` is low, that is while the armed frame is neither
+committed nor reserving the port. It then starts ahead of the armed frame or
+is withdrawn at its start.
 
 yl_tx_sched also takes ``kill``. From the kill cycle until the session's next
 OPEN it decides no frame of the session but its RST, so nothing of the
