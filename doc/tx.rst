@@ -172,10 +172,11 @@ retransmission is never dropped.
 
 A kill squashes every registered offer and pick of the session, and a pick
 registered before the kill is dropped at the decision in the kill cycle.
-Frames decided before the kill start ahead of its RST, and an assertion
-checks at every ``tx_start`` that no frame of the session but a SYN_SENT
-answer follows its kill RST (``CTL_RST``) until the next OPEN. An answer still owed when ABORT closes the session is the only frame it
-can send before the next OPEN.
+Frames decided before the kill start ahead of its RST unless the recheck
+withdraws them (see `Recheck`_), and an assertion checks at every
+``tx_start`` that no frame of the session but a SYN_SENT answer follows its
+kill RST (``CTL_RST``) until the next OPEN. An answer still owed when ABORT
+closes the session is the only frame it can send before the next OPEN.
 
 Recheck
 ~~~~~~~
@@ -251,7 +252,10 @@ that.
      - ``NumSessions * (AgeLimit + 2) + NumSessions - 1`` decisions
 
 A session's request is counted again from zero whenever its own frame masks
-it, because the session is then being served. Counted over every decision in
+it, because the session is then being served. The bounds do not count a
+decision that drops a pick of a session killed in that cycle or of one whose
+speculative frame started in the cycle before, because such a drop does not
+age its class. Counted over every decision in
 which it is eligible, a session's new data has no bound of its own: its
 retransmissions outrank it, so a long go-back of that session can hold its
 data while the other sessions keep their turns. The go-back length, at most

@@ -50,6 +50,7 @@ module tx_sched_formal
   logic                            tx_start;
   logic                            tx_start_spec;
   tx_note_t                        tx_note;
+  tx_take_t                        tx_take;
   logic          [NumSessions-1:0] in_flight;
   tx_end_t                         tx_end;
   spec_sched_t                     spec;
@@ -113,7 +114,7 @@ module tx_sched_formal
       .tx_start_o     (tx_start),
       .tx_start_spec_o(tx_start_spec),
       .tx_note_o      (tx_note),
-      .tx_take_o      (),
+      .tx_take_o      (tx_take),
       .in_flight_o    (in_flight)
   );
 
@@ -287,7 +288,9 @@ module tx_sched_formal
 
   always_comb begin
     if (rst_ni) begin
+`ifdef WAIT_BOUNDS
       assume ((data_req_i & data_req_q) == data_req_q);
+`endif
       assume ((ctl_req_i & ctl_req_q) == ctl_req_q);
       assume (!(rtx_valid_q && !rtx_req_valid_i));
       assume (!(rtx_valid_q && rtx_req_i != rtx_req_q));
@@ -355,7 +358,7 @@ module tx_sched_formal
 
 `ifdef WAIT_BOUNDS
   // Waiting requests, seen at the ports. A request waits while it is up and nothing of its
-  // session is held back, granted or on the wire as the armed frame. The pure ACK of the armed
+  // session is held back, granted or on the wire as the armed frame, from its start cycle on. The pure ACK of the armed
   // session waits while ack_hold is low.
   logic      [NumSessions-1:0] armed_now;
   logic      [NumSessions-1:0] spec_here;
@@ -374,7 +377,8 @@ module tx_sched_formal
 
   for (genvar s = 0; s < NumSessions; s++) begin : g_waiting
     assign armed_now[s] = spec.armed && spec.session == session_t'(s);
-    assign spec_here[s] = (spec_on_q || spec_tail_q != '0) && spec_sess_q == session_t'(s);
+    assign spec_here[s] = ((spec_on_q || spec_tail_q != '0) && spec_sess_q == session_t'(s))
+                       || (tx_start_spec && spec.session == session_t'(s));
     assign killed_here[s] = killed_q[s] || kill_now[s];
     assign data_waiting[s] = data_req_i[s] && !granted_q[s] && !armed_now[s] && !spec_here[s]
                           && !killed_here[s];
@@ -430,20 +434,27 @@ module tx_sched_formal
   logic     [3:0] data_wait_q [NumSessions];
   logic     [3:0] ctl_wait_q  [NumSessions];
 
+  // A kill drops picks at the decision, and so does a speculative start in the cycle before
+  logic pick_dropped;
+
+  assign pick_dropped = kill.valid || (u_dut.class_spec & {u_dut.ctl_pick_q.found,
+                                                           u_dut.data_pick_q.found,
+                                                           u_dut.rtx_pick_q}) != '0;
   assign decide      = u_dut.decide;
   assign class_win   = u_dut.class_win;
   assign class_has   = u_dut.class_has;
   assign win_session = u_dut.win_session;
   assign class_ready = {ctl_ready != '0, data_ready != '0, rtx_ready};
 
-  // A wait restarts when its request is not ready at a decision, and at a decision in a kill
-  // cycle, where the pick of the killed session is dropped without aging its class
+  // A wait restarts when its request is not ready at a decision, and at a decision that drops
+  // a pick of a killed session or of one whose speculative frame has just started, without
+  // aging its class
   for (genvar c = 0; c < 3; c++) begin : g_class_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         class_wait_q[c] <= '0;
       end else if (decide) begin
-        if (class_win[c] || kill.valid || !class_ready[c]) class_wait_q[c] <= '0;
+        if (class_win[c] || pick_dropped || !class_ready[c]) class_wait_q[c] <= '0;
         else if (class_wait_q[c] != '1) class_wait_q[c] <= class_wait_q[c] + 3'd1;
       end
     end
@@ -473,14 +484,14 @@ module tx_sched_formal
         data_passed_q[s] <= '0;
         ctl_passed_q[s]  <= '0;
       end else if (decide) begin
-        if (data_won || kill.valid || !data_ready[s]) begin
+        if (data_won || pick_dropped || !data_ready[s]) begin
           data_wait_q[s]   <= '0;
           data_passed_q[s] <= '0;
         end else begin
           if (data_wait_q[s] != '1) data_wait_q[s] <= data_wait_q[s] + 4'd1;
           if (class_win[1]) data_passed_q[s][win_session] <= 1'b1;
         end
-        if (ctl_won || kill.valid || !ctl_ready[s]) begin
+        if (ctl_won || pick_dropped || !ctl_ready[s]) begin
           ctl_wait_q[s]   <= '0;
           ctl_passed_q[s] <= '0;
         end else begin
@@ -632,7 +643,7 @@ module tx_sched_formal
           assert (!ctl_passed_q[s][t] || ctl_rank[t] > ctl_rank[s]);
         end
       end
-      if (rst_ni && decide && !kill.valid) begin
+      if (rst_ni && decide && !pick_dropped) begin
         assert (!data_passed_by_win || win_data_rank < data_rank[s]);
         assert (!ctl_passed_by_win || win_ctl_rank < ctl_rank[s]);
       end
@@ -641,7 +652,7 @@ module tx_sched_formal
 
   // Check that a ready class has a pick at the decision
   always_comb begin
-    if (rst_ni && decide && !kill.valid) begin
+    if (rst_ni && decide && !pick_dropped) begin
       assert ((class_ready & ~class_has) == '0);
     end
   end
@@ -660,6 +671,73 @@ module tx_sched_formal
   end
 
 `ifndef WAIT_BOUNDS
+  // The ISS of a session stays put, and every SYN carries it
+  seq_t iss_q[NumSessions];
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumSessions; s++) iss_q[s] <= iss[s];
+  end
+
+  always_comb begin
+    if (started_q) begin
+      for (int s = 0; s < NumSessions; s++) assume (iss[s] == iss_q[s]);
+    end
+    if (rst_ni && tx_note.valid && tx_note.cls == CLS_CTRL && tx_note.kind == CTL_SYN) begin
+      assert (tx_note.seq == iss[tx_note.session]);
+    end
+  end
+
+  // Recheck: a decided frame whose request changed in cycle n, or whose session started its
+  // speculative frame in n, does not start after n + 2
+  logic      [NumSessions-1:0] lost_q;
+  logic      [NumSessions-1:0] lost_late_q;
+  logic      [NumSessions-1:0] lost_old_q;
+  tx_class_e                   take_cls_q [NumSessions];
+  ctl_kind_e                   take_kind_q[NumSessions];
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_recheck
+    logic      take_here;
+    tx_class_e cls;
+    ctl_kind_e kind;
+    logic      bad;
+
+    assign take_here = tx_take.valid && tx_take.session == session_t'(s);
+    assign cls = take_here ? tx_take.cls : take_cls_q[s];
+    assign kind = take_here ? tx_take.kind : take_kind_q[s];
+    assign bad = (cls == CLS_CTRL && kind inside {CTL_SYN, CTL_FIN, CTL_PROBE}
+                  && !(ctl_req_i[s] && ctl_kind[s] == kind))
+              || (cls == CLS_DATA && !data_req_i[s])
+              || (tx_start_spec && spec.session == session_t'(s));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lost_q[s]      <= 1'b0;
+        lost_late_q[s] <= 1'b0;
+        lost_old_q[s]  <= 1'b0;
+        take_cls_q[s]  <= CLS_CTRL;
+        take_kind_q[s] <= CTL_ACK;
+      end else if (take_here) begin
+        lost_q[s]      <= bad;
+        lost_late_q[s] <= 1'b0;
+        lost_old_q[s]  <= 1'b0;
+        take_cls_q[s]  <= tx_take.cls;
+        take_kind_q[s] <= tx_take.kind;
+      end else begin
+        lost_q[s]      <= lost_q[s] || bad;
+        lost_late_q[s] <= lost_q[s];
+        lost_old_q[s]  <= lost_late_q[s];
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && past_valid_q) begin
+      assert (!(ord_start && lost_old_q[slot_session_q]));
+      assert (!(tx_take.valid && (spec_on_q || spec_tail_q[1:0] != '0)
+                && tx_take.session == spec_sess_q));
+    end
+  end
+
   always_comb begin
     if (rst_ni && past_valid_q) begin
       assert (!(ord_start && reserve_q));
