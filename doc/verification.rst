@@ -451,26 +451,57 @@ tagged minimum-size frame is decoded as a malformed PRP trailer.
 
 ``tx.pcap`` holds every frame the engine sent and ``rx.pcap`` every frame sent
 to it. ``rx_faults.txt`` names the injected fault of each received frame by
-index. ``check_pcap.py`` checks each frame with ``zlib.crc32`` for the FCS and
-with scapy, which rebuilds both checksums so that the field is compared with
-the exact expected value. It then runs tshark with IPv4 and TCP checksum
-validation on each capture, and a third time on ``both.pcap`` (both
-directions merged by time stamp) to report the TCP analysis flags. A
-transmitted frame fails on any FCS, checksum or malformed-packet finding. A
-received frame must show exactly the defect that was injected, so the frame
-generator is checked too.
+index, and ``tx_aborted.txt`` lists the transmitted frames cut by /E/.
+``check_pcap.py`` checks each frame with ``zlib.crc32`` for the FCS and with
+scapy, which rebuilds both checksums so that the field is compared with the
+exact expected value. It then runs tshark with IPv4 and TCP checksum
+validation on each capture. A transmitted frame fails on any FCS, checksum or
+malformed-packet finding. A received frame must show exactly the defect that
+was injected, so the frame generator is checked too.
+
+The TCP analysis of tshark runs on ``both.pcap``, which holds both directions
+merged by time stamp. A capture of one direction would show half of each
+conversation, so tshark would report an ACK of the other direction's data as
+"ACKed segment that wasn't captured". Frames with an injected fault and
+aborted frames are left out of ``both.pcap``, because the far end never takes
+them. Every TCP analysis flag and every other TCP expert message fails the
+test, unless ``dv/top/tcp_analysis_allowed.txt`` lists the flag for that
+test. Each line of that file names a test, a flag and the reason the test
+causes it, for example::
+
+   rto_backoff retransmission the peer stays silent through the backoff
+
+Only tests whose peer loses, holds, repeats or reorders frames, closes its
+window, sends faulty or out-of-window segments, or whose engine is reset are
+listed. A test with a lossless peer is never listed, so it must show no flag at
+all. Flags are named as the ``tcp.analysis`` fields of tshark (``retransmission``,
+``duplicate_ack``, ``zero_window`` and so on), and ``ack_nonzero`` names an
+ACK field that is nonzero without the ACK flag. A line that cannot be read, or
+that names an unknown test or flag, fails every check, and so does an expert
+message that the script cannot map to a flag. Only the messages that name a
+frame's SYN, FIN or RST flag and the note that a SYN has no SACK-permitted
+option pass unlisted. A SYN that tshark marks as reusing the ports of an
+earlier connection passes only when that connection has ended on the wire
+with an RST or a FIN from each end. The runner passes the test's name to the
+script through ``post_check``, and the script run without ``--test`` allows
+no flag. Note that a window probe is a pure ACK at ``snd_una`` - 1, which
+tshark reports as a keep-alive.
 
 Note that tshark (4.4) never checks the FCS of an 802.1Q-tagged frame. It
 shows those four bytes as the VLAN trailer, or as payload after an unknown
 EtherType, so on tagged frames the FCS is checked by ``zlib.crc32`` alone. The
 script still requires a VLAN trailer, when tshark reports one, to end with the
-frame's FCS.
+frame's FCS, and the analysis of ``both.pcap`` passes the note that such a
+trailer is no zero padding.
 
 Before each capture check, the script runs a self-test on a hand-made capture
 with a good frame, a frame whose TCP checksum computes to 0x0000, the same
 frame with 0xFFFF in its checksum field, a bad FCS and a bad TCP checksum.
 tshark must pass the 0x0000 frame and flag the bad ones, and the scapy check
-must flag the 0xFFFF frame. You run the self-test alone with
+must flag the 0xFFFF frame. A second hand-made capture holds a short
+conversation in which tshark must flag exactly one resent segment and one
+duplicate ACK, and an unlisted duplicate ACK must fail. Expert reports that
+cannot be mapped to a flag and malformed lines of the list must fail too. You run the self-test alone with
 ``python3 dv/scripts/check_pcap.py --self-test``. A missing scapy or tshark
 makes the check fail. You install the tools with ``pip install scapy`` and
 ``DEBIAN_FRONTEND=noninteractive apt-get install -y tshark``.
