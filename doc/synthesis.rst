@@ -33,6 +33,33 @@ None of these targets runs in CI.
    * - ``make unit_place UNIT=<unit>``
      - places one unit and reports its setup timing after global placement
 
+Structural check
+----------------
+
+``make elab``, which CI runs, reads the whole design with Yosys and
+``read_slang`` (``syn/elab.tcl``), flattens it and fails on a latch, a
+combinational loop, a multiply driven net or a net without a driver. An
+indexed read beyond the end of an array is filled with x, and the front end
+also turns a read of a variable that is never assigned into an x constant.
+The netlist cannot tell the two apart, so the script sets every x to zero
+before it looks for nets without a driver, and leaves undriven variables to
+two front ends run with ``SYNTHESIS`` defined. A driver that only simulation
+sees (under ``ifndef SYNTHESIS``) does not count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tool
+     - Fails on
+   * - slang with ``-Werror=unassigned-variable -Werror=undriven-net``
+     - a variable never assigned, a net never driven
+   * - Verilator ``--lint-only`` with UNDRIVEN alone enabled, waivers in
+       ``rtl/lint.vlt``
+     - the same, and the undriven bits of a variable or a struct field
+
+Neither reports an unpacked array element that is never written. A missing
+tool fails the check.
+
 Synthesis
 ---------
 

@@ -108,7 +108,7 @@ JOBS=2`).
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/yl_toe.f`, waivers in `rtl/lint.vlt` |
-| `make elab` | Yosys reads the whole design and fails on a latch, loop, multiply driven or undriven net |
+| `make elab` | Yosys reads the whole design and fails on a latch, loop, multiply driven or undriven net, and slang and Verilator with `SYNTHESIS` defined fail on a variable, net or bit that synthesis leaves undriven |
 | `make test` | builds every testbench under `dv/` with coverage and assertions on and runs its tests on fixed seeds, as many at once as there are cores |
 | `make coverage` | runs `make test` first (once, when both are named in one `make` command), merges its coverage data and checks 90% of the RTL's lines and branches and every cover point of the test plan |
 | `make formal` | runs the SymbiYosys proofs in `dv/formal`, as many at once as there are cores |
