@@ -126,16 +126,21 @@ unit_place:
 	set -o pipefail; TMPDIR=/tmp $(UNIT_FLOW) RUN_SCRIPT=$(CURDIR)/syn/unit/place_timing.tcl \
 	  RUN_LOG_NAME_STEM=place_timing run | tee $(UNIT_WORK)/place_timing.log
 
-# Route units one by one and check the routed figures, then simulate the routed
-# transmit MAC and the synthesized top in Icarus
-PNR_UNITS ?= yl_mac_tx yl_mac_rx yl_tx_sched yl_host_events yl_spec_late
+# Route every unit one by one and check the routed figures, then simulate the routed
+# transmit MAC and the synthesized top in Icarus. A PNR_UNITS that leaves out any unit of
+# LAYOUT_UNITS routes the units given and then fails as a partial run.
+LAYOUT_UNITS := yl_mac_tx yl_mac_rx yl_rx_parse yl_rtx_records yl_tx_sched yl_spec_late \
+  yl_rtx_timers yl_tcp_state yl_rtx_banks yl_host_events yl_host_egress yl_host_ingress \
+  yl_spec_build yl_spec_tpl yl_spec_arm yl_spec_hdr yl_host_regs
+PNR_UNITS ?= $(LAYOUT_UNITS)
 PNR_WORK ?= /tmp/yl_pnr
 PNR_CORES ?= 3
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow folder"; exit 1; }
 	status=0; \
-	python3 scripts/pnr_units.py --work $(PNR_WORK) --cores $(PNR_CORES) $(PNR_UNITS) || status=1; \
+	python3 scripts/pnr_units.py --work $(PNR_WORK) --cores $(PNR_CORES) \
+	  --sign-off "$(LAYOUT_UNITS)" $(PNR_UNITS) || status=1; \
 	$(MAKE) --no-print-directory gate || status=1; \
 	exit $$status
 

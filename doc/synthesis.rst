@@ -6,8 +6,8 @@ scripts and Yosys, and the netlist is timed with OpenSTA at the slow (WC) and
 fast (BC) corners. The RAM wrappers instantiate the platform macros by shape
 when ``YL_ASAP7`` is defined, so the netlist contains its memory macros in
 place. The full design is too large to lay out on one machine, so the layout
-is run unit by unit, with one config and one SDC for every unit, and on the
-whole top with fewer sessions.
+is run unit by unit, with one config and one SDC for every unit and the two
+largest units at fewer sessions, and on the whole top with fewer sessions.
 
 You need Yosys with ``read_slang``, OpenSTA, OpenROAD, Icarus Verilog and the
 OpenROAD flow scripts, with ``FLOW_HOME`` pointing to their ``flow`` folder.
@@ -21,8 +21,9 @@ None of these targets runs in CI.
    * - ``make synth``
      - synthesizes the full design and times it at both corners
    * - ``make pnr``
-     - takes each unit of ``PNR_UNITS`` through the stock flow to detailed
-       route and extraction, checks the routed figures, then runs ``make gate``
+     - the layout sign-off: takes every unit through the stock flow to
+       detailed route and extraction, checks the routed figures, then runs
+       ``make gate``
    * - ``make pnr_top``
      - takes the whole top with ``TOP_SESSIONS`` sessions (2 by default)
        through the same flow and checks
@@ -231,17 +232,30 @@ flop, and the hold repair of the layout flow must add it.
 Layout
 ------
 
-``make pnr`` runs ``scripts/pnr_units.py``, which takes the units of
-``PNR_UNITS`` (by default ``yl_mac_tx``, ``yl_mac_rx``, ``yl_tx_sched``,
-``yl_host_events`` and ``yl_spec_late``) one at a time through the stock flow
-with
-``syn/unit/config.mk`` (``UNIT`` names the unit) and ``syn/unit/unit.sdc``.
-Each unit goes through synthesis, floorplan, placement, clock tree synthesis
-with hold repair, global and detailed route, and the final report with
-OpenRCX extraction, in ``PNR_WORK/<unit>`` (``/tmp/yl_pnr`` by default) on
-``PNR_CORES`` cores (3 by default). ``syn/unit/route_report.tcl`` then loads
-the final database with its extracted parasitics and writes these figures to
-``route_report.log``:
+``make pnr`` is the layout sign-off of the block, taken unit by unit. It runs
+``scripts/pnr_units.py`` on the 17 units of ``LAYOUT_UNITS`` in the Makefile,
+which are the units that ``yl_toe``, ``yl_rtx``, ``yl_spec_tx`` and
+``yl_host`` instantiate, the reset synchronizer aside. They are taken one at a
+time through the stock flow with ``syn/unit/config.mk`` (``UNIT`` names the
+unit) and ``syn/unit/unit.sdc``. Each unit goes through synthesis, floorplan,
+placement, clock tree synthesis with hold repair, global and detailed route,
+and the final report with OpenRCX extraction, in ``PNR_WORK/<unit>``
+(``/tmp/yl_pnr`` by default) on ``PNR_CORES`` cores (3 by default).
+
+``yl_tcp_state`` (102,441 cells at 32 sessions) and ``yl_rtx_banks`` (70,475
+cells) are laid out at fewer sessions, because 60,000 cells already take about
+18 GB to route. The unit config sets their ``NumSessions`` to
+``UNIT_SESSIONS`` (8 by default), which shrinks the per-session state and
+banks and keeps the rest of each unit whole. At 8 sessions the flow's
+synthesis step gives 31,218 cells for ``yl_tcp_state`` and 41,890 cells with 8
+bank macros for ``yl_rtx_banks``, whose bank writers do not shrink with the
+session count. Their work folders and table
+rows are named with the session count (``yl_tcp_state_s8``). Every other unit
+is laid out at 32 sessions. Note that ``make unit_place`` uses the same
+config, so pass ``UNIT_SESSIONS=32`` to place one of the two at full size.
+
+``syn/unit/route_report.tcl`` loads the final database of each unit with its
+extracted parasitics and writes these figures to ``route_report.log``:
 
 .. list-table::
    :header-rows: 1
@@ -257,16 +271,26 @@ the final database with its extracted parasitics and writes these figures to
    * - worst setup and hold slack at WC and at BC
      - zero or more
 
-A unit passes only if every figure is reported and meets its condition. A
-missing figure, a flow error or an unreadable log fails the unit. The script
-prints one table row per unit and ends with ``N passed, N failed``. It exits
-non-zero if any unit failed, and ``make pnr`` then still runs ``make gate``
-before it fails.
+A unit passes only if the flow and the report script end without error, every
+figure is reported and meets its condition, and the unit has left its final
+database, netlist, parasitics, final report and both path reports. The path
+reports of an earlier run are removed first. The script prints one table row
+per unit and ``N passed, N failed``, and exits non-zero if any unit failed.
+``make pnr`` then still runs ``make gate`` before it fails.
+
+You can set ``PNR_UNITS`` to route some of the units, for example ``make pnr
+PNR_UNITS=yl_mac_tx``. Such a run is partial. It says so when it starts, lists
+every left-out unit as not run, ends with ``partial run, not a layout
+sign-off`` and fails whatever the results of the units it routed. Only a run
+of every unit can pass.
 
 The unit config reads the whole file list, and the front end elaborates only
-the unit below its top. The floorplan is sized for 40 % utilization. A unit
-whose pins outnumber its cells (``yl_rx_parse``, ``yl_tcp_state``,
-``yl_tx_sched``) gets a die sized for its perimeter instead.
+the unit below its top. The floorplan is sized for 40 % utilization.
+``yl_rx_parse``, ``yl_tx_sched``, ``yl_spec_arm`` and ``yl_host_regs`` get a
+fixed die sized for their pins instead, ``yl_tcp_state`` is placed at 25 %,
+and the units with many pins place them one track apart. The logic of
+``yl_toe`` and ``yl_spec_tx`` between the units, the reset synchronizer and
+the wires between units are laid out only in the whole top.
 ``make pnr_top`` takes the whole ``yl_toe`` through the same flow and the
 same checks with ``syn/top/config.mk``, which sets ``NumSessions`` to
 ``TOP_SESSIONS`` (2 by default) and uses ``syn/constraint.sdc``. It runs in
@@ -721,7 +745,7 @@ same in both.
      - +84.0 ps
      - db72c5a
      - 2 h 19 min, 2.1 GB
-     - ``make unit_place UNIT=yl_tcp_state``
+     - ``make unit_place UNIT=yl_tcp_state UNIT_SESSIONS=32``
    * - ``yl_rtx_banks``
      - 70,475
      - 5,499
@@ -730,7 +754,7 @@ same in both.
      - −1262.1 ps
      - 4d698ec
      - 2 h 9 min, 1.9 GB
-     - ``make unit_place UNIT=yl_rtx_banks``
+     - ``make unit_place UNIT=yl_rtx_banks UNIT_SESSIONS=32``
    * - ``yl_host_events``
      - 33,578
      - 3,838
@@ -848,7 +872,7 @@ gives every input the top's input delay of 470.6 ps, also ``init_i`` and
 
 ``yl_tcp_state`` was restructured so that no input selects a session through
 a wide multiplexer ahead of an add (see :doc:`tcp_state`). ``make unit_place
-UNIT=yl_tcp_state`` on commit db72c5a synthesizes it to 102,441 cells, of
+UNIT=yl_tcp_state UNIT_SESSIONS=32`` on commit db72c5a synthesizes it to 102,441 cells, of
 which 12,975 are flip-flops, in 13,776 µm², and places it on a 236 µm die
 (25 % utilization, pins one track apart). The worst WC setup slack after
 global placement is +84.0 ps with no failing endpoint, so the unit meets

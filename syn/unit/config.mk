@@ -5,6 +5,16 @@ include $(dir $(DESIGN_CONFIG))../common.mk
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
+# Session count
+# The units past about 60,000 cells at 32 sessions are laid out with UNIT_SESSIONS
+# sessions. Their per-session tables and banks shrink with it, and every other unit keeps
+# the package's 32.
+REDUCED_UNITS = yl_tcp_state yl_rtx_banks
+ifneq ($(filter $(UNIT),$(REDUCED_UNITS)),)
+UNIT_SESSIONS ?= 8
+export VERILOG_TOP_PARAMS = NumSessions $(UNIT_SESSIONS)
+endif
+
 export NUM_CORES ?= 3
 export ABC_CLOCK_PERIOD_IN_PS := $(CLOCK_PERIOD_PS)
 

@@ -117,7 +117,7 @@ JOBS=2`).
 | `make model` | runs the Murphi models in `model/` (needs rumur, not in CI) |
 | `make synth` | ASAP7 synthesis of the whole design and timing at both corners (needs the OpenROAD flow, not in CI) |
 | `make unit_place UNIT=<unit>` | places one unit at 32 sessions on 3 cores and reports its WC setup slack after global placement, working in `UNIT_WORK` (default `/tmp/yl_unit/<unit>`) (not in CI) |
-| `make pnr` | takes the units of `PNR_UNITS` one at a time through the OpenROAD flow to detailed route from `syn/unit/config.mk` and `syn/unit/unit.sdc`, checks routed nets, router DRC and setup and hold slack at WC and BC, then runs `make gate`, so run `make synth` and `make pnr_top` first (not in CI) |
+| `make pnr` | layout sign-off: takes all 17 units one at a time through the OpenROAD flow to detailed route from `syn/unit/config.mk` and `syn/unit/unit.sdc`, `yl_tcp_state` and `yl_rtx_banks` at 8 sessions, checks routed nets, router DRC, the reports and setup and hold slack at WC and BC, then runs `make gate`, so run `make synth` and `make pnr_top` first; a `PNR_UNITS` that leaves out a unit makes a partial run, which fails (not in CI) |
 | `make pnr_top` | takes the whole top with `TOP_SESSIONS` sessions (2 by default) through the same flow and checks, from `syn/top/config.mk` and `syn/constraint.sdc` (not in CI) |
 | `make gate` | simulates the routed `yl_mac_tx` and the synthesized top in Icarus from an unknown state, then runs one session through the RTL and through the reduced top's netlist; needs Icarus Verilog and the netlists of `make synth`, `make pnr` (for `yl_mac_tx`) and `make pnr_top` or its synthesis (not in CI) |
 
