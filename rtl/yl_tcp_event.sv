@@ -154,6 +154,7 @@ module yl_tcp_event
 
       // Our FIN acknowledged
       fin_acked = fin_sent && (ack_update ? check_i.ack_eq_nxt : check_i.una_eq_nxt);
+      res.lower.fin = fin_acked;
       if (fin_acked) begin
         unique case (rx_state)
           TCP_FIN_WAIT_1: state_out = TCP_FIN_WAIT_2;
@@ -271,8 +272,7 @@ module yl_tcp_event
       INJ_RTO: begin
         inj.fields.dup_count = '0;
         inj.raise.syn = state_in == TCP_SYN_SENT && !inj_una_eq_nxt;
-        inj.raise.fin = inj_fin_sent && (state_in == TCP_FIN_WAIT_1 ||
-            state_in == TCP_CLOSING || state_in == TCP_LAST_ACK);
+        inj.raise.fin = fin_unacked(inj_cur.state, inj_fin_sent);
       end
       INJ_PROBE: inj.raise.probe = is_data_state(state_in) && inj_probe_ok_i;
       default:   ;

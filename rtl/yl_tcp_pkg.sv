@@ -119,4 +119,26 @@ package yl_tcp_pkg;
     return state;
   endfunction
 
+  // Our FIN sent and not yet acknowledged
+  function automatic logic fin_unacked(tcp_state_e state, logic fin_sent);
+    tcp_state_e current;
+    current = effective_state(state, fin_sent);
+    return fin_sent && (current == TCP_FIN_WAIT_1 || current == TCP_CLOSING ||
+                        current == TCP_LAST_ACK);
+  endfunction
+
+  // Request toggle that a control frame of this kind answers
+  function automatic ctl_flags_t kind_flags(ctl_kind_e kind);
+    ctl_flags_t flags;
+    flags = '0;
+    unique case (kind)
+      CTL_RST, CTL_RST_ANSWER: flags.rst = 1'b1;
+      CTL_SYN:                 flags.syn = 1'b1;
+      CTL_FIN:                 flags.fin = 1'b1;
+      CTL_PROBE:               flags.probe = 1'b1;
+      default:                 flags.ack = 1'b1;
+    endcase
+    return flags;
+  endfunction
+
 endpackage

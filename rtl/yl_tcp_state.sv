@@ -55,10 +55,14 @@ module yl_tcp_state
   evt_fields_t                   fields_d         [NumSessions];
   ctl_flags_t                    req_q            [NumSessions];
   ctl_flags_t                    req_d            [NumSessions];
+  ctl_flags_t                    again_q          [NumSessions];
+  ctl_flags_t                    again_d          [NumSessions];
 
   // Send port fields
   seq_t                          snd_nxt_q        [NumSessions];
   seq_t                          snd_nxt_d        [NumSessions];
+  logic        [NumSessions-1:0] syn_sent_q;
+  logic        [NumSessions-1:0] syn_sent_d;
   logic        [NumSessions-1:0] fin_sent_q;
   logic        [NumSessions-1:0] fin_sent_d;
   seq_t                          ack_sent_q       [NumSessions];
@@ -106,6 +110,8 @@ module yl_tcp_state
   session_t                   note_session;
   logic     [NumSessions-1:0] note_sel;
   logic     [NumSessions-1:0] note_hit;
+  logic     [NumSessions-1:0] note_step;
+  logic     [NumSessions-1:0] note_move;
   logic                       note_valid;
   logic                       note_data;
   logic                       note_syn;
@@ -123,7 +129,6 @@ module yl_tcp_state
   assign note_syn = note_valid && tx_note_i.cls == CLS_CTRL && tx_note_i.kind == CTL_SYN;
   assign note_fin = note_valid && tx_note_i.cls == CLS_CTRL && tx_note_i.kind == CTL_FIN;
 
-  // A repeated SYN or FIN sits one below snd_nxt, so seq + 1 leaves it in place
   assign note_moves = note_data || note_syn || note_fin;
   assign note_advance = note_data ? tx_note_i.len : len_t'(1);
   assign note_end = tx_note_i.seq + seq_t'(note_advance);
@@ -132,6 +137,19 @@ module yl_tcp_state
       (tx_note_i.kind == CTL_SYN || tx_note_i.kind == CTL_RST ||
        tx_note_i.kind == CTL_RST_ANSWER));
 
+  // Decode the take of a control frame
+  ctl_flags_t                   note_flags;
+  ctl_flags_t                   take_flags;
+  logic       [NumSessions-1:0] take_hit;
+
+  assign note_flags = kind_flags(tx_note_i.kind);
+  assign take_flags = kind_flags(tx_take_i.kind);
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_take
+    assign take_hit[s] = tx_take_i.valid && tx_take_i.cls == CLS_CTRL &&
+        tx_take_i.session == session_t'(s);
+  end
+
   // Compare and subtract in every session, so the noted session selects only the result
   logic [NumSessions-1:0] note_ack_later;
   seq_t                   note_avail     [NumSessions];
@@ -139,12 +157,12 @@ module yl_tcp_state
   for (genvar s = 0; s < NumSessions; s++) begin : g_note
     seq_t take;
 
-    // Data starts at snd_nxt, and a SYN or FIN at snd_nxt or one below it, so the low bit
-    // tells whether a control note moves snd_nxt
+    // Only the first SYN and the first FIN since OPEN move snd_nxt
     assign note_sel[s] = note_session == session_t'(s);
     assign note_hit[s] = note_valid && note_sel[s];
-    assign take = note_data ? seq_t'(tx_note_i.len) :
-        seq_t'(tx_note_i.seq[0] == snd_nxt_q[s][0]);
+    assign note_step[s] = tx_note_i.kind == CTL_SYN ? !syn_sent_q[s] : !fin_sent_q[s];
+    assign note_move[s] = note_data || ((note_syn || note_fin) && note_step[s]);
+    assign take = note_data ? seq_t'(tx_note_i.len) : seq_t'(note_step[s]);
     assign note_avail[s] = avail_q[s] - take;
     assign note_ack_later[s] = !ack_sent_valid_q[s] || seq_lt(ack_sent_q[s], tx_note_i.ack);
   end
@@ -282,7 +300,7 @@ module yl_tcp_state
     end
 
     // A send note of this cycle counts after the event, in the usable window only
-    note_same = note_moves && (note_sel & fetch_sel) != '0;
+    note_same = (note_sel & note_move & fetch_sel) != '0;
 
     fetch_d.ctx       = ctx;
     fetch_d.rcv_limit = ctx.fields.wscale_ok ? limit_scaled : limit_plain_q;
@@ -337,7 +355,6 @@ module yl_tcp_state
   evt_result_t                   inj_result;
   seq_t                          exec_avail;
   logic                          exec_note_same;
-  logic                          write_nxt_low;
   seq_t                          exec_note_advance;
   logic                          inj_probe_ok;
   rx_check_t                     check;
@@ -364,16 +381,7 @@ module yl_tcp_state
   assign exec_write = exec_any && !exec_open;
   assign exec_hit = exec_write ? exec_sel : '0;
 
-  // A repeated SYN or FIN moves nothing, and it shares no low bit with snd_nxt
-  always_comb begin
-    write_nxt_low = 1'b0;
-    for (int s = 0; s < NumSessions; s++) begin
-      write_nxt_low = write_nxt_low | (snd_nxt_q[s][0] & fetch_sel_q[s]);
-    end
-  end
-
-  assign exec_note_same = (note_sel & fetch_sel_q) != '0 &&
-      (note_data || ((note_syn || note_fin) && tx_note_i.seq[0] == write_nxt_low));
+  assign exec_note_same = (note_sel & note_move & fetch_sel_q) != '0;
   assign exec_note_advance = exec_note_same ? seq_t'(note_advance) : '0;
 
   yl_tcp_check u_check (
@@ -447,30 +455,28 @@ module yl_tcp_state
 
       // Send port
       snd_nxt_d[s]        = snd_nxt_q[s];
+      syn_sent_d[s]       = syn_sent_q[s];
       fin_sent_d[s]       = fin_sent_q[s];
       ack_sent_d[s]       = ack_sent_q[s];
       ack_sent_valid_d[s] = ack_sent_valid_q[s];
       done_d[s]           = done_q[s];
       if (open_hit[s]) begin
         snd_nxt_d[s]        = sess_cfg_i[s].iss;
+        syn_sent_d[s]       = 1'b0;
         fin_sent_d[s]       = 1'b0;
         ack_sent_valid_d[s] = 1'b0;
         done_d[s]           = '0;
       end else if (note_here) begin
-        if (note_moves) snd_nxt_d[s] = note_end;
+        if (note_move[s]) snd_nxt_d[s] = note_end;
+        if (note_syn) syn_sent_d[s] = 1'b1;
         if (note_fin) fin_sent_d[s] = 1'b1;
         if (note_carries_ack && note_ack_later[s]) begin
           ack_sent_d[s]       = tx_note_i.ack;
           ack_sent_valid_d[s] = 1'b1;
         end
+        // Mark done what was owed at the take, and keep owed what was raised after it
         if (tx_note_i.cls == CLS_CTRL) begin
-          unique case (tx_note_i.kind)
-            CTL_RST, CTL_RST_ANSWER: done_d[s].rst = req_q[s].rst;
-            CTL_SYN:                 done_d[s].syn = req_q[s].syn;
-            CTL_FIN:                 done_d[s].fin = req_q[s].fin;
-            CTL_PROBE:               done_d[s].probe = req_q[s].probe;
-            default:                 done_d[s].ack = req_q[s].ack;
-          endcase
+          done_d[s] = (done_q[s] & ~note_flags) | ((req_q[s] ^ again_q[s]) & note_flags);
         end
       end
 
@@ -486,7 +492,14 @@ module yl_tcp_state
         if (exec_result.raise.probe) req_d[s].probe = !done_d[s].probe;
         if (exec_result.raise.ack) req_d[s].ack = !done_d[s].ack;
         if (exec_result.lower.rst) req_d[s].rst = done_d[s].rst;
+        if (exec_result.lower.fin) req_d[s].fin = done_d[s].fin;
       end
+
+      // Requests raised since the take of a frame of their kind
+      again_d[s] = again_q[s];
+      if (take_hit[s]) again_d[s] = again_d[s] & ~take_flags;
+      if (open_hit[s]) again_d[s] = '0;
+      else if (exec_here) again_d[s] = (again_d[s] | exec_result.raise) & ~exec_result.lower;
 
       // Commit port
       tail_d[s] = tail_q[s];
@@ -557,9 +570,6 @@ module yl_tcp_state
       pend_d[s]    = open_hit[s] ? '0 : (pend_live[s] | pend_set[s]) & ~ack_discard[s];
     end
   end
-
-  logic unused_take;
-  assign unused_take = ^tx_take_i;
 
   // Pick the next injection round-robin over sessions
   // Only a receive event discards pending work in its own cycle, and its session is held, so
@@ -687,6 +697,7 @@ module yl_tcp_state
       for (int s = 0; s < NumSessions; s++) begin
         fields_q[s]   <= '0;
         req_q[s]      <= '0;
+        again_q[s]    <= '0;
         snd_nxt_q[s]  <= '0;
         ack_sent_q[s] <= '0;
         done_q[s]     <= '0;
@@ -695,11 +706,13 @@ module yl_tcp_state
         eff_mss_q[s]  <= '0;
         pend_q[s]     <= '0;
       end
+      syn_sent_q       <= '0;
       fin_sent_q       <= '0;
       ack_sent_valid_q <= '0;
     end else begin
       fields_q         <= fields_d;
       req_q            <= req_d;
+      again_q          <= again_d;
       snd_nxt_q        <= snd_nxt_d;
       ack_sent_q       <= ack_sent_d;
       done_q           <= done_d;
@@ -707,6 +720,7 @@ module yl_tcp_state
       avail_q          <= avail_d;
       eff_mss_q        <= eff_mss_d;
       pend_q           <= pend_d;
+      syn_sent_q       <= syn_sent_d;
       fin_sent_q       <= fin_sent_d;
       ack_sent_valid_q <= ack_sent_valid_d;
     end
@@ -798,9 +812,7 @@ module yl_tcp_state
     assign syn_owed = fields_q[s].state == TCP_SYN_SENT && req_q[s].syn != done_q[s].syn;
     assign fin_owed = (fields_q[s].close_pending && data_state &&
         snd_nxt_q[s] == tail_q[s] && !spec_busy_i[s] && !ing_open_i[s]) ||
-        (is_synchronized(
-        fields_q[s].state
-    ) && req_q[s].fin != done_q[s].fin);
+        (fin_unacked(fields_q[s].state, fin_sent_q[s]) && req_q[s].fin != done_q[s].fin);
     assign probe_owed = is_data_state(fields_q[s].state) && req_q[s].probe != done_q[s].probe;
     assign ack_owed = is_synchronized(
         fields_q[s].state
@@ -857,9 +869,33 @@ module yl_tcp_state
              rx_write |-> fetch_q.ctx.fields == fields_q[write_session] || open_hit[write_session],
              clk_i, rst_ni)
   `YL_ASSERT(
-      a_control_note_in_place,
-      note_syn || note_fin |-> tx_note_i.seq == snd_nxt_q[note_session] || tx_note_i.seq + seq_t'(1) == snd_nxt_q[note_session],
+      a_fin_note_in_place,
+      note_fin |-> tx_note_i.seq + seq_t'(fin_sent_q[note_session]) == snd_nxt_q[note_session],
       clk_i, rst_ni)
+  `YL_ASSERT(
+      a_syn_note_iss,
+      note_syn && fields_q[note_session].state != TCP_CLOSED |-> tx_note_i.seq == sess_cfg_i[note_session].iss,
+      clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Sessions with a control frame taken and not yet noted
+  logic [NumSessions-1:0] taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSessions; s++) begin
+        if (tx_note_i.valid && tx_note_i.cls == CLS_CTRL && note_sel[s]) taken_q[s] <= 1'b0;
+        if (take_hit[s]) taken_q[s] <= 1'b1;
+      end
+    end
+  end
+
+  `YL_ASSERT(a_control_note_taken,
+             tx_note_i.valid && tx_note_i.cls == CLS_CTRL |-> taken_q[note_session], clk_i, rst_ni)
+`endif
+
   `YL_ASSERT(a_header_select, hdr_valid_q |-> hdr_sel_q == NumSessions'(1) << hdr_q.session, clk_i,
              rst_ni)
   `YL_ASSERT(a_fetch_select, pre_valid_q || late_valid_q |-> fetch_sel_q == NumSessions'(1) << write_session,

@@ -19,6 +19,7 @@ interface tcp_state_if;
   commit_t               ord_commit;
   commit_t               spec_commit;
   tx_note_t              tx_note;
+  tx_take_t              tx_take;
   tmr_evt_t              tmr_evt;
   logic         [NS-1:0] unsent_valid;
   len_t                  unsent_len   [NS];
@@ -55,6 +56,7 @@ module tb_tcp_state;
     commit_t   ord_commit;
     commit_t   spec_commit;
     tx_note_t  note;
+    tx_take_t  take;
     tmr_evt_t  tmr;
     refusal_t  refusal;
   } cycle_in_t;
@@ -103,7 +105,7 @@ module tb_tcp_state;
       .ord_commit_i  (ifc.ord_commit),
       .spec_commit_i (ifc.spec_commit),
       .tx_note_i     (ifc.tx_note),
-      .tx_take_i     ('0),
+      .tx_take_i     (ifc.tx_take),
       .tmr_evt_i     (ifc.tmr_evt),
       .unsent_valid_i(ifc.unsent_valid),
       .unsent_len_i  (ifc.unsent_len),
@@ -150,6 +152,8 @@ module tb_tcp_state;
     logic              owe_ack;
     logic       [ 4:0] raised;
     logic       [ 4:0] raised_next;
+    logic       [ 4:0] again;
+    logic              syn_sent;
     logic              rst_answer;
     seq_t              rst_seq;
     int                note_cycle;
@@ -186,6 +190,8 @@ module tb_tcp_state;
       owe_ack        = 0;
       raised         = 0;
       raised_next    = 0;
+      again          = 0;
+      syn_sent       = 0;
       rst_answer     = 0;
       rst_seq        = 0;
       note_cycle     = -10;
@@ -208,6 +214,7 @@ module tb_tcp_state;
     int           count_rst_answer;
     int           count_note_before;
     int           count_wait_restart;
+    int           count_kept;
 
     function new();
       for (int i = 0; i < NS; i++) sess[i] = new();
@@ -242,8 +249,20 @@ module tb_tcp_state;
       ackq[s].push_back(a);
     endfunction
 
+    // Toggle index of a control kind: RST, SYN, FIN, probe, ACK
+    static function int kind_index(ctl_kind_e kind);
+      case (kind)
+        CTL_RST, CTL_RST_ANSWER: return 0;
+        CTL_SYN: return 1;
+        CTL_FIN: return 2;
+        CTL_PROBE: return 3;
+        default: return 4;
+      endcase
+    endfunction
+
     function void owe(int s, int kind);
       sess[s].raised[kind] = 1;
+      sess[s].again[kind]  = 1;
       case (kind)
         0: sess[s].owe_rst = 1;
         1: sess[s].owe_syn = 1;
@@ -274,6 +293,13 @@ module tb_tcp_state;
       if (sess[s].fin_sent && sess[s].state == TCP_ESTABLISHED) return TCP_FIN_WAIT_1;
       if (sess[s].fin_sent && sess[s].state == TCP_CLOSE_WAIT) return TCP_LAST_ACK;
       return sess[s].state;
+    endfunction
+
+    // Our FIN sent and not yet acknowledged
+    function logic fin_unacked(int s);
+      tcp_state_e st = current(s);
+      return sess[s].fin_sent && (st == TCP_FIN_WAIT_1 || st == TCP_CLOSING ||
+                                  st == TCP_LAST_ACK);
     endfunction
 
     function void reset_exit(int s, int due, logic exact);
@@ -347,7 +373,10 @@ module tb_tcp_state;
           m.scaling    = e.wscale_valid;
           m.peer_shift = e.wscale_valid ? (e.wscale > 14 ? 4'd14 : e.wscale) : 4'd0;
           m.state      = TCP_ESTABLISHED;
-          if (m.rst_answer) m.owe_rst = 0;
+          if (m.rst_answer) begin
+            m.owe_rst  = 0;
+            m.again[0] = 0;
+          end
           m.rst_answer = 0;
           push_evt(s, EVT_ESTABLISHED, due, 1);
           push_ack(s, 1, 0, due);
@@ -409,6 +438,8 @@ module tb_tcp_state;
             end
           end
           if (fin && m.una == nxt) begin
+            m.owe_fin  = 0;
+            m.again[2] = 0;
             if (m.state == TCP_FIN_WAIT_1) m.state = TCP_FIN_WAIT_2;
             else if (m.state == TCP_CLOSING) m.state = TCP_TIME_WAIT;
             else if (m.state == TCP_LAST_ACK) begin
@@ -532,8 +563,11 @@ module tb_tcp_state;
         m.note_cycle = now;
       end
       if (n.cls == CLS_DATA || n.cls == CLS_SPEC) m.nxt = n.seq + seq_t'(n.len);
-      if (n.cls == CLS_CTRL && (n.kind == CTL_SYN || n.kind == CTL_FIN) && n.seq == m.nxt)
-        m.nxt = n.seq + 1;
+
+      // Only the first SYN and the first FIN take a sequence number
+      if (n.cls == CLS_CTRL && n.kind == CTL_SYN && !m.syn_sent) m.nxt = n.seq + 1;
+      if (n.cls == CLS_CTRL && n.kind == CTL_FIN && !m.fin_sent) m.nxt = n.seq + 1;
+      if (n.cls == CLS_CTRL && n.kind == CTL_SYN) m.syn_sent = 1;
       if (n.cls == CLS_CTRL && n.kind == CTL_FIN) m.fin_sent = 1;
       if (!(n.cls == CLS_CTRL &&
             (n.kind == CTL_SYN || n.kind == CTL_RST || n.kind == CTL_RST_ANSWER))) begin
@@ -542,15 +576,25 @@ module tb_tcp_state;
           m.ack_sent_valid = 1;
         end
       end
+      // A control frame answers what was owed when it was taken
+      if (n.cls == CLS_CTRL && m.again[kind_index(n.kind)]) count_kept++;
       if (n.cls == CLS_CTRL) begin
         case (n.kind)
-          CTL_RST, CTL_RST_ANSWER: if (!m.raised[0]) m.owe_rst = 0;
-          CTL_SYN:   if (!m.raised[1]) m.owe_syn = 0;
-          CTL_FIN:   if (!m.raised[2]) m.owe_fin = 0;
-          CTL_PROBE: if (!m.raised[3]) m.owe_probe = 0;
-          default:   if (!m.raised[4]) m.owe_ack = 0;
+          CTL_RST, CTL_RST_ANSWER: if (!m.again[0]) m.owe_rst = 0;
+          CTL_SYN:   if (!m.again[1]) m.owe_syn = 0;
+          CTL_FIN:   if (!m.again[2]) m.owe_fin = 0;
+          CTL_PROBE: if (!m.again[3]) m.owe_probe = 0;
+          default:   if (!m.again[4]) m.owe_ack = 0;
         endcase
       end
+    endfunction
+
+    // A take starts a new count of raises, with a raise of its own cycle counted after it
+    function void take(tx_take_t t);
+      int k;
+      if (!t.valid || t.cls != CLS_CTRL) return;
+      k = kind_index(t.kind);
+      sess[int'(t.session)].again[k] = sess[int'(t.session)].raised[k];
     endfunction
 
     // Requests as the scheduler must see them
@@ -574,7 +618,7 @@ module tb_tcp_state;
       kind = CTL_ACK;
       if (m.owe_rst) kind = CTL_RST;
       else if (m.state == TCP_SYN_SENT && m.owe_syn) kind = CTL_SYN;
-      else if (fin_now || (sync && m.owe_fin)) kind = CTL_FIN;
+      else if (fin_now || (fin_unacked(s) && m.owe_fin)) kind = CTL_FIN;
       else if ((current(s) == TCP_ESTABLISHED || current(s) == TCP_CLOSE_WAIT) && m.owe_probe)
         kind = CTL_PROBE;
       else if (sync && (!m.ack_sent_valid || m.ack_sent != m.rcv || m.owe_ack)) kind = CTL_ACK;
@@ -875,6 +919,7 @@ module tb_tcp_state;
         hdr_pending = 1;
         hdr_cycle   = now;
       end
+      if (in.take.valid) model.take(in.take);
       if (in.note.valid) begin
         env.mask_until[in.note.session] = now + 2;
         model.note(in.note, in.spec_commit.valid && in.spec_commit.session == in.note.session, now);
@@ -929,6 +974,7 @@ module tb_tcp_state;
       vif.ord_commit   = in.ord_commit;
       vif.spec_commit  = in.spec_commit;
       vif.tx_note      = in.note;
+      vif.tx_take      = in.take;
       vif.tmr_evt      = in.tmr;
       vif.wnd_refusal  = in.refusal;
     endfunction
@@ -960,6 +1006,7 @@ module tb_tcp_state;
       in.ord_commit  = '0;
       in.spec_commit = '0;
       in.note        = '0;
+      in.take        = '0;
       in.tmr         = '0;
       in.refusal     = '0;
       return in;
@@ -1062,10 +1109,27 @@ module tb_tcp_state;
       return n;
     endfunction
 
-    task send_note(tx_note_t n);
+    function tx_take_t take_of(tx_note_t n);
+      return '{valid: 1, cls: n.cls, kind: n.kind, session: n.session};
+    endfunction
+
+    // Note a frame taken earlier
+    task send_taken_note(tx_note_t n);
       cycle_in_t in = idle_in();
       in.note = n;
       step(in);
+    endtask
+
+    // Take a frame, then note it in the next cycle
+    task send_take(tx_note_t n);
+      cycle_in_t in = idle_in();
+      in.take = take_of(n);
+      step(in);
+    endtask
+
+    task send_note(tx_note_t n);
+      send_take(n);
+      send_taken_note(n);
     endtask
 
     // Send what the unit asks for, as the scheduler would
@@ -1371,6 +1435,7 @@ module tb_tcp_state;
           end else ok = 0;
           if (ok) begin
             env.flight[s] = '{valid: 1, due: now + $urandom_range(1, 8), note: note};
+            in.take = take_of(note);
             env.count_grants++;
           end
         end
@@ -1461,7 +1526,7 @@ module tb_tcp_state;
           tx_note_t n = env.flight[k].note;
           if (n.cls == CLS_DATA) n.len = cur_unsent_len[k];
           env.flight[k].valid = 0;
-          send_note(n);
+          send_taken_note(n);
         end
         if (env.spec_end[k] >= 0) begin
           cycle_in_t in = idle_in();
@@ -1797,9 +1862,10 @@ module tb_tcp_state;
       idle(1);
       in = idle_in();
       in.tmr = '{valid: 1, kind: TMR_RTO, session: session_t'(t)};
+      in.take = '{valid: 1, cls: CLS_CTRL, kind: CTL_SYN, session: session_t'(t)};
       step(in);
       env.settle(t);
-      send_note(make_note(t, CLS_CTRL, CTL_SYN, vif.sess_cfg[t].iss, '0, '0));
+      send_taken_note(make_note(t, CLS_CTRL, CTL_SYN, vif.sess_cfg[t].iss, '0, '0));
       idle(1);
       model.timer(t, TMR_RTO, cycle_count + env.settle_cycles, 0, '0);
       idle(env.settle_cycles);
@@ -1824,6 +1890,7 @@ module tb_tcp_state;
       in = idle_in();
       in.hdr_valid = 1;
       in.hdr = header_of(first);
+      in.take = '{valid: 1, cls: CLS_CTRL, kind: CTL_FIN, session: session_t'(s)};
       step(in);
       in = idle_in();
       in.rx_valid = 1;
@@ -2289,6 +2356,7 @@ module tb_tcp_state;
       in = idle_in();
       in.hdr_valid = 1;
       in.hdr = header_of(e);
+      in.take = '{valid: 1, cls: CLS_CTRL, kind: CTL_SYN, session: session_t'(s)};
       step(in);
       in = idle_in();
       in.rx_valid = 1;
@@ -2300,6 +2368,276 @@ module tb_tcp_state;
       commit(s, 100);
       idle(1);
       expect_true(vif.data_req[s], "all 100 bytes of the window are usable");
+    endtask
+
+    // Requests raised after the take of a control frame
+    task test_ack_after_take();
+      int        s = 2;
+      cycle_in_t in;
+      rx_event_t e;
+      rx_event_t copy;
+      tx_note_t  n;
+      $display(
+          "ack_after_take: an old copy answered after the pure ACK for the new data was taken");
+      establish(s, 32'h0e00_0000, 16'd8000, 0, 0);
+      copy = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 40);
+      send_rx(copy);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_ACK, "ACK owed for the new data");
+      n = make_note(s, CLS_CTRL, CTL_ACK, vif.status[s].snd_nxt, '0, vif.status[s].rcv_nxt);
+      send_take(n);
+      idle(12);
+      send_rx(copy);
+      idle(2);
+      send_taken_note(n);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_ACK, "duplicate ACK still owed");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "duplicate ACK sent");
+
+      $display("ack_after_take: a challenge owed at the take, a SYN answered after it");
+      send_rx(segment(s, flags_of(0, 0, 0, 1), model.sess[s].rcv + 100, 0, 0, 0));
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_ACK, "challenge owed");
+      n = make_note(s, CLS_CTRL, CTL_ACK, vif.status[s].snd_nxt, '0, vif.status[s].rcv_nxt);
+      send_take(n);
+      send_rx(segment(s, flags_of(1, 1, 0, 0), model.sess[s].rcv - 9, model.sess[s].nxt, 16'd8000, 0
+              ));
+      send_rx(segment(s, flags_of(1, 1, 0, 0), model.sess[s].rcv - 5, model.sess[s].nxt, 16'd8000, 0
+              ));
+      idle(1);
+      send_taken_note(n);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_ACK, "one more ACK for the SYNs");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "two SYNs after the take answered by one ACK");
+
+      $display("ack_after_take: an answer raised in the cycle of the take");
+      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv + 500, model.sess[s].nxt, 16'd8000,
+                  10);
+      send_rx(segment(
+              s, flags_of(1, 0, 0, 0), model.sess[s].rcv + 300, model.sess[s].nxt, 16'd8000, 10));
+      idle(1);
+      n = make_note(s, CLS_CTRL, CTL_ACK, vif.status[s].snd_nxt, '0, vif.status[s].rcv_nxt);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(e);
+      step(in);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = e;
+      in.take = take_of(n);
+      step(in);
+      idle(3);
+      send_taken_note(n);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_ACK, "answer of the take cycle owed");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "answered");
+
+      $display("ack_after_take: an answer raised before the take is sent once");
+      send_rx(segment(
+              s, flags_of(1, 0, 0, 0), model.sess[s].rcv + 700, model.sess[s].nxt, 16'd8000, 10));
+      n = make_note(s, CLS_CTRL, CTL_ACK, vif.status[s].snd_nxt, '0, vif.status[s].rcv_nxt);
+      send_take(n);
+      idle(3);
+      send_taken_note(n);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "nothing owed after the one ACK");
+    endtask
+
+    task test_control_after_take();
+      int       s = 3;
+      seq_t     iss;
+      tx_note_t n;
+      $display("control_after_take: an RST answer owed after one was taken");
+      send_cmd(s, CMD_OPEN);
+      idle(1);
+      serve(s);
+      idle(1);
+      iss = vif.sess_cfg[s].iss;
+      send_rx(segment(s, flags_of(1, 0, 0, 0), 32'h3333_0000, iss + 100, 16'd500, 0));
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_RST && vif.rst_answer[s],
+                  "RST answer owed");
+      n = make_note(s, CLS_CTRL, CTL_RST_ANSWER, vif.rst_seq[s], '0, '0);
+      send_take(n);
+      send_rx(segment(s, flags_of(1, 0, 0, 0), 32'h3333_0000, iss + 200, 16'd500, 0));
+      idle(2);
+      send_taken_note(n);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_RST && vif.rst_seq[s] == iss + 200,
+                  "second answer owed at the second ACK value");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "second answer sent");
+
+      $display("control_after_take: a SYN resend owed after one was taken");
+      send_timer(s, TMR_RTO);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_SYN, "SYN resend owed");
+      n = make_note(s, CLS_CTRL, CTL_SYN, iss, '0, '0);
+      send_take(n);
+      send_timer(s, TMR_RTO);
+      idle(env.settle_cycles);
+      send_taken_note(n);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_SYN, "second SYN resend owed");
+      expect_true(vif.status[s].snd_nxt == iss + 1, "resends leave snd_nxt");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "second SYN resend sent");
+
+      $display("control_after_take: a FIN resend owed after one was taken");
+      s = 4;
+      establish(s, 32'h0f00_0000, 16'd8000, 0, 0);
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      serve(s);
+      idle(env.settle_cycles);
+      send_timer(s, TMR_RTO);
+      idle(env.settle_cycles);
+      expect_true(
+          vif.status[s].state == TCP_FIN_WAIT_1 && vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN,
+          "FIN resend owed");
+      n = make_note(s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0, vif.status[s].rcv_nxt);
+      send_take(n);
+      send_timer(s, TMR_RTO);
+      idle(env.settle_cycles);
+      send_taken_note(n);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "second FIN resend owed");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "second FIN resend sent");
+
+      $display("control_after_take: a probe owed after one was taken");
+      s = 5;
+      establish(s, 32'h1000_0000, 16'd0, 0, 0);
+      commit(s, 300);
+      idle(1);
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "probe owed");
+      n = make_note(s, CLS_CTRL, CTL_PROBE, vif.status[s].snd_una - 1, '0, vif.status[s].rcv_nxt);
+      send_take(n);
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      send_taken_note(n);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "second probe owed");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "second probe sent");
+    endtask
+
+    // A FIN resend is owed only while the FIN is unacknowledged
+    task test_fin_acked();
+      int       s = 6;
+      tx_note_t n;
+      $display("fin_acked: the ACK of the FIN withdraws an owed resend");
+      establish(s, 32'h1100_0000, 16'd8000, 0, 0);
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      serve(s);
+      idle(env.settle_cycles);
+      send_timer(s, TMR_RTO);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed");
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0));
+      idle(1);
+      expect_true(vif.status[s].state == TCP_FIN_WAIT_2 && !vif.ctl_req[s],
+                  "no FIN resend in FIN_WAIT_2");
+      send_rx(segment(s, flags_of(1, 0, 1, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0));
+      idle(1);
+      expect_true(vif.status[s].state == TCP_TIME_WAIT && vif.ctl_kind[s] == CTL_ACK,
+                  "only the ACK of the peer FIN owed in TIME_WAIT");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "nothing owed in TIME_WAIT");
+
+      $display("fin_acked: a resend taken before the ACK of the FIN is noted after it");
+      s = 7;
+      establish(s, 32'h1200_0000, 16'd8000, 0, 0);
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      serve(s);
+      idle(env.settle_cycles);
+      send_timer(s, TMR_RTO);
+      idle(env.settle_cycles);
+      n = make_note(s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0, vif.status[s].rcv_nxt);
+      send_take(n);
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0));
+      idle(2);
+      send_taken_note(n);
+      idle(1);
+      expect_true(
+          vif.status[s].state == TCP_FIN_WAIT_2 && !vif.ctl_req[s] &&
+                  vif.status[s].snd_nxt == vif.status[s].commit_tail + 1,
+          "late FIN note in FIN_WAIT_2 changes nothing");
+
+      $display("fin_acked: CLOSING to TIME_WAIT withdraws an owed resend");
+      s = 8;
+      establish(s, 32'h1300_0000, 16'd8000, 0, 0);
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      serve(s);
+      idle(env.settle_cycles);
+      send_rx(segment(s, flags_of(1, 0, 1, 0), model.sess[s].rcv, model.sess[s].una, 16'd8000, 0));
+      idle(1);
+      expect_true(vif.status[s].state == TCP_CLOSING, "CLOSING");
+      serve(s);
+      idle(1);
+      send_timer(s, TMR_RTO);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed in CLOSING");
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0));
+      idle(1);
+      expect_true(vif.status[s].state == TCP_TIME_WAIT && !vif.ctl_req[s],
+                  "no FIN resend in TIME_WAIT");
+    endtask
+
+    // A SYN note after the handshake moves nothing
+    task test_syn_after_data();
+      int        s = 9;
+      cycle_in_t in;
+      rx_event_t e;
+      seq_t      iss;
+      seq_t      nxt;
+      tx_note_t  n;
+      $display("syn_after_data: a SYN note at the ISS once data was sent");
+      establish(s, 32'h1400_0000, 16'd8000, 0, 0);
+      iss = vif.sess_cfg[s].iss;
+      commit(s, 33);
+      serve(s);
+      idle(1);
+      nxt = vif.status[s].snd_nxt;
+      expect_true(nxt == iss + 34, "33 bytes sent");
+      send_note(make_note(s, CLS_CTRL, CTL_SYN, iss, '0, '0));
+      idle(1);
+      expect_true(vif.status[s].snd_nxt == nxt, "snd_nxt left in place");
+
+      $display("syn_after_data: a SYN note beside the ACK of the data");
+      commit(s, 300);
+      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, nxt, 16'd334, 0);
+      n = make_note(s, CLS_CTRL, CTL_SYN, iss, '0, '0);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(e);
+      in.take = take_of(n);
+      step(in);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = e;
+      in.note = n;
+      step(in);
+      idle(1);
+      expect_true(vif.status[s].snd_una == nxt && vif.status[s].snd_nxt == nxt,
+                  "ACK accepted, snd_nxt left in place");
+      expect_true(vif.data_req[s], "the whole window of 334 takes the 300 bytes");
     endtask
 
 
@@ -2345,6 +2683,7 @@ module tb_tcp_state;
       vif.ord_commit   = '0;
       vif.spec_commit  = '0;
       vif.tx_note      = '0;
+      vif.tx_take      = '0;
       vif.tmr_evt      = '0;
       vif.wnd_refusal  = '0;
       vif.unsent_valid = '0;
@@ -2387,6 +2726,10 @@ module tb_tcp_state;
             "kills": test_kills();
             "syn_note_beside_synack": test_syn_note_beside_synack();
             "fetch_hazards": test_fetch_hazards();
+            "ack_after_take": test_ack_after_take();
+            "control_after_take": test_control_after_take();
+            "fin_acked": test_fin_acked();
+            "syn_after_data": test_syn_after_data();
             default: fail({"unknown test ", test_name});
           endcase
           $display("draining");
@@ -2403,6 +2746,7 @@ module tb_tcp_state;
                env.count_late, model.count_note_before, model.count_rst_answer,
                model.count_wait_restart);
       $display("TIME_WAIT expiries dropped beside a repeated FIN %0d", env.count_wait_dropped);
+      $display("control notes that left a request raised after their take %0d", model.count_kept);
       $display("TEST PASSED");
       $finish;
 
