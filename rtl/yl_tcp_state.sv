@@ -381,7 +381,14 @@ module yl_tcp_state
   assign exec_write = exec_any && !exec_open;
   assign exec_hit = exec_write ? exec_sel : '0;
 
-  assign exec_note_same = (note_sel & note_move & fetch_sel_q) != '0;
+  // Read the written session's flags through the registered select, so the note only gates
+  logic write_syn_sent;
+  logic write_fin_sent;
+
+  assign write_syn_sent = (syn_sent_q & fetch_sel_q) != '0;
+  assign write_fin_sent = (fin_sent_q & fetch_sel_q) != '0;
+  assign exec_note_same = (note_sel & fetch_sel_q) != '0 && (note_data ||
+      (note_syn && !write_syn_sent) || (note_fin && !write_fin_sent));
   assign exec_note_advance = exec_note_same ? seq_t'(note_advance) : '0;
 
   yl_tcp_check u_check (
