@@ -45,6 +45,10 @@ Ports
    * - ``tx_note_i``
      - in
      - frame passed its commit point
+   * - ``tx_take_i``
+     - in
+     - ordinary frame taken by ``yl_tx_sched``, one cycle after its decision
+       and before its descriptor is built
    * - ``tmr_evt_i``
      - in
      - RTO, retry limit, probe and TIME_WAIT expiries from ``yl_rtx``
@@ -99,7 +103,11 @@ Field ownership
    * - request toggles (RST, SYN, FIN, probe, ``ack_now``)
      - event pipeline
      - raised by events
-   * - ``snd_nxt``, FIN sent, ``ack_sent``, ``ack_sent_valid``, done toggles
+   * - raised-again bits, one per request toggle
+     - event pipeline and take
+     - set by a raise, cleared by ``tx_take_i`` of the same kind
+   * - ``snd_nxt``, SYN sent, FIN sent, ``ack_sent``, ``ack_sent_valid``,
+       done toggles
      - send port
      - ``tx_note_i``, the cycle after the note
    * - commit tail
@@ -120,11 +128,25 @@ the command every field of the session holds its initial value from the ISS,
 and the OPEN wins over an event of the same session in the same cycle.
 
 A control request that two writers must both touch is split into a request
-toggle and a done toggle. The event pipeline raises a request by setting its
-toggle to the inverse of the done toggle, and a send note marks it done by
-copying the request toggle. The request is owed while the two differ. When a
-raise and a note of the same session meet in one cycle, the raise is taken
-against the done value after the note, so the raise is never lost.
+toggle and a done toggle, and it is owed while the two differ. The event
+pipeline raises a request by setting its toggle to the inverse of the done
+toggle, which leaves a request that is already owed as it is. Every raise
+also sets the raised-again bit of its kind, and a take of a control frame of
+that kind clears the bit. A raise in the cycle of the take wins over the
+clear. The send note of the frame marks done only what was owed at the take.
+It copies the request toggle into the done toggle while the raised-again bit
+is clear, and the inverse while the bit is set, so a raise after the take
+leaves the request owed for one more frame. When a raise and a note of the
+same session meet in one cycle, the raise is taken against the done value
+after the note. A pure ACK therefore answers every ``ack_now`` reason raised
+up to the cycle before its take, and the reasons raised while it is built or
+waits for the port give one further pure ACK.
+
+The scheduler must report every control frame on ``tx_take_i`` before its
+note, and at most one ordinary frame of a session may be between its take and
+its note. A taken frame may also be withdrawn without a note, and the next
+take of the session stands in its place. The unit asserts in simulation that
+every ``CLS_CTRL`` note was taken. Takes of other classes change nothing.
 
 Event pipeline
 --------------
@@ -287,11 +309,12 @@ A late event moves cycles 5 and 6 to 6 and 7. ``data_req_o`` is one compare
 of ``unsent_len_i`` against the registered usable window. The usable window
 is kept as a signed register. It is rewritten by the write stage for every
 receive event and otherwise by a send note that moves ``snd_nxt``. A data
-note takes its length off, and a SYN or FIN note at ``snd_nxt`` takes one
-off. A repeated SYN or FIN note sits one below ``snd_nxt`` and leaves both
-unchanged. The low bit of the note's sequence number against that of
-``snd_nxt`` tells the two apart. A negative value means that the peer shrank
-its window and no segment fits.
+note takes its length off, and the first SYN note and the first FIN note
+after OPEN take one off each. Every later SYN or FIN note leaves both
+unchanged, whatever its state and sequence number, and the SYN sent and FIN
+sent flags tell the two cases apart without reading the note's sequence
+number. A negative value means that the peer shrank its window and no
+segment fits.
 
 Published state and requests
 ----------------------------
@@ -318,7 +341,9 @@ cycle n is visible in the requests in cycle n + 1.
    * - FIN
      - ESTABLISHED or CLOSE_WAIT with CLOSE pending, no FIN sent,
        ``snd_nxt`` = commit tail, ``spec_busy_i`` and ``ing_open_i`` clear, or
-       the FIN toggle is owed after an RTO
+       the FIN sent and not acknowledged (FIN_WAIT_1, CLOSING or LAST_ACK)
+       with the FIN toggle owed after an RTO. The ACK that covers the FIN
+       withdraws that request
    * - PROBE
      - ESTABLISHED or CLOSE_WAIT and the probe toggle is owed
    * - ACK
@@ -327,12 +352,14 @@ cycle n is visible in the requests in cycle n + 1.
 
 ``ctl_kind_o`` gives the first of RST, SYN, FIN, PROBE and ACK that is
 requested. The scheduler must place the sequence numbers as :doc:`tcp` gives
-them: SYN at ``snd_una``, FIN at the commit tail, probe at ``snd_una - 1``,
-ACK at ``snd_nxt``, and RST at ``snd_nxt``, or at ``rst_seq_o`` without the
-ACK flag while ``rst_answer_o`` is set. The scheduler sends that answer with
+them: SYN at the ISS (``snd_una`` in SYN_SENT), FIN at the commit tail,
+probe at ``snd_una - 1``, ACK at ``snd_nxt``, and RST at ``snd_nxt``, or at
+``rst_seq_o`` without the ACK flag while ``rst_answer_o`` is set. The scheduler sends that answer with
 kind ``CTL_RST_ANSWER``, and its send note clears the RST request as a
 ``CTL_RST`` note does and leaves ``ack_sent`` alone. An answer still owed
-when the SYN-ACK is accepted is withdrawn.
+when the SYN-ACK is accepted is withdrawn. The unit asserts that a SYN note
+of a session that is not CLOSED carries the session's ISS and that a FIN
+note sits at ``snd_nxt``, or one below it once the FIN was sent.
 
 In CLOSED the only request that can be raised is RST, so ``ctl_req_o`` of a
 CLOSED session is set exactly while its RST waits to be sent. The host must
@@ -369,8 +396,9 @@ Verification
 
 The unit testbench in ``dv/unit/tcp_state`` drives random streams of receive
 events (most with a header one or more cycles ahead, some with the next
-header in the cycle of the previous event, some without a header), send
-notes, commits, speculative frames, commands and timer expiries on 2 to 32
+header in the cycle of the previous event, some without a header), takes
+and send notes (each take in the decision cycle, its note 1 to 8 cycles
+later), commits, speculative frames, commands and timer expiries on 2 to 32
 sessions, and compares every output with a transaction-level reference of
 :doc:`tcp`. The reference applies the timing rules of this page: a note in
 the cycle before a fresh event counts after it, and a late event's outputs
@@ -441,6 +469,21 @@ receive event must appear in exactly the cycle the rules give.
      - counterexamples of the pipeline model (see :doc:`model`)
    * - ``syn_note_beside_synack``
      - a repeated SYN note in the cycle in which the SYN-ACK is written
+   * - ``ack_after_take``
+     - an old copy of a segment answered after the pure ACK for the new data
+       was taken, two SYNs after the take of a challenge ACK answered by one
+       more ACK, a raise in the cycle of the take, a raise before the take
+       answered once
+   * - ``control_after_take``
+     - an RST answer, a SYN resend, a FIN resend and a probe raised again
+       after one of their kind was taken, each sent once more
+   * - ``fin_acked``
+     - the ACK of the FIN withdraws an owed FIN resend in FIN_WAIT_2 and in
+       TIME_WAIT (from CLOSING), a resend taken before that ACK and noted
+       after it changes nothing
+   * - ``syn_after_data``
+     - a SYN note at the ISS once 33 bytes were sent leaves ``snd_nxt`` and
+       the usable window, alone and beside an ACK of the data
    * - ``fetch_hazards``
      - two events of one session in consecutive cycles with a data note
        beside the first (the second late and fetched after the note), data

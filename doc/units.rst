@@ -32,7 +32,8 @@ or compare, so a consumer can register it directly.
      - yl_tcp_state
      - session needs a control frame, highest kind first: RST, SYN, FIN,
        window probe, ACK. In CLOSED it is set only while the session's RST
-       waits to be sent
+       waits to be sent. A request raised after yl_tx_sched reported a frame
+       of its kind on ``tx_take`` stays set after that frame's note
    * - ``rst_answer[s]``, ``rst_seq[s]``
      - yl_tcp_state
      - the owed RST answers an unacceptable ACK in SYN_SENT. yl_tx_sched

@@ -18,6 +18,7 @@ module tcp_state_formal
     input commit_t                  ord_commit_i,
     input commit_t                  spec_commit_i,
     input tx_note_t                 tx_note_i,
+    input tx_take_t                 tx_take_i,
     input tmr_evt_t                 tmr_evt_i,
     input logic        [       1:0] unsent_valid_i,
     input len_t                     unsent_len_0_i,
@@ -73,7 +74,7 @@ module tcp_state_formal
       .ord_commit_i  (ord_commit_i),
       .spec_commit_i (spec_commit_i),
       .tx_note_i     (tx_note_i),
-      .tx_take_i     ('0),
+      .tx_take_i     (tx_take_i),
       .tmr_evt_i     (tmr_evt_i),
       .unsent_valid_i(unsent_valid_i),
       .unsent_len_i  (unsent_len),
@@ -190,6 +191,7 @@ module tcp_state_formal
       assume (!(ord_commit_i.valid && ord_commit_i.session >= session_t'(NumSessions)));
       assume (!(spec_commit_i.valid && spec_commit_i.session >= session_t'(NumSessions)));
       assume (!(tx_note_i.valid && tx_note_i.session >= session_t'(NumSessions)));
+      assume (!(tx_take_i.valid && tx_take_i.session >= session_t'(NumSessions)));
       assume (!(tmr_evt_i.valid && tmr_evt_i.session >= session_t'(NumSessions)));
       assume (!(wnd_refusal_i.valid && wnd_refusal_i.session >= session_t'(NumSessions)));
 
@@ -264,9 +266,9 @@ module tcp_state_formal
           assume (tx_note_i.len <= len_t'(BankBytes));
         end
 
-        // The SYN is sent at the ISS before any data, the FIN after all of it
+        // Every SYN carries the ISS, the first one before any data, and the FIN follows all data
         if (note_syn && note_now[s]) begin
-          assume (tx_note_i.seq == open_iss_q[s] && !synced[s]);
+          assume (tx_note_i.seq == open_iss_q[s] && (syn_sent_q[s] || !synced[s]));
         end
         if (note_fin && note_now[s]) begin
           assume ((tx_note_i.seq == status[s].snd_nxt && !fin_sent_q[s] && unsent_q[s] == '0
@@ -311,7 +313,8 @@ module tcp_state_formal
         iss_q[s]        <= sess_cfg[s].iss;
         commit_q[s]     <= ord_now[s] || spec_now[s];
         commit_len_q[s] <= seq_t'(ord_now[s] ? ord_commit_i.len : spec_commit_i.len);
-        note_move_q[s]  <= note_now[s] && (note_data || note_syn || note_fin || spec_now[s]);
+        note_move_q[s]  <= note_now[s] && (note_data || (note_syn && !syn_sent_q[s]) ||
+            (note_fin && !fin_sent_q[s]) || spec_now[s]);
         beyond_q[s]     <= evt_now[s] && seq_lt(open_now[s] ? sess_cfg[s].iss : status[s].snd_nxt,
                                                 rx_evt_i.ack);
       end
@@ -425,6 +428,7 @@ module tcp_state_formal
 
       for (int s = 0; s < NumSessions; s++) begin
         assert (u_dut.fin_sent_q[s] == fin_sent_q[s]);
+        assert (u_dut.syn_sent_q[s] == syn_sent_q[s]);
         assert (unsent_q[s] <= FREE_W'(BankBytes));
         if (!opened_q[s]) begin
           assert (status[s].commit_tail == '0 && status[s].snd_nxt == '0);
