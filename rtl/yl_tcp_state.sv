@@ -355,6 +355,8 @@ module yl_tcp_state
   evt_result_t                   inj_result;
   seq_t                          exec_avail;
   logic                          exec_note_same;
+  logic                          write_syn_sent;
+  logic                          write_fin_sent;
   seq_t                          exec_note_advance;
   logic                          inj_probe_ok;
   rx_check_t                     check;
@@ -381,10 +383,7 @@ module yl_tcp_state
   assign exec_write = exec_any && !exec_open;
   assign exec_hit = exec_write ? exec_sel : '0;
 
-  // Read the written session's flags through the registered select, so the note only gates
-  logic write_syn_sent;
-  logic write_fin_sent;
-
+  // A repeated SYN or FIN moves nothing
   assign write_syn_sent = (syn_sent_q & fetch_sel_q) != '0;
   assign write_fin_sent = (fin_sent_q & fetch_sel_q) != '0;
   assign exec_note_same = (note_sel & fetch_sel_q) != '0 && (note_data ||
