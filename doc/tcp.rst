@@ -90,8 +90,9 @@ window, and two options: MSS with the value of ``SESS_MSS``, and window
 scale with the engine's shift for the session (a shift above 14 is sent as
 14). That shift is the WSCALE field of ``SESS_MSS`` when its WSCALE_EN bit is
 set, and the shift of the ``RCV_WND`` register otherwise. The window of a SYN is never scaled (RFC 7323, section 2.2). When the
-SYN passes its commit point, ``snd_nxt`` becomes ISS + 1, the SYN sent flag
-is set and the retransmission timer starts.
+first SYN passes its commit point, ``snd_nxt`` becomes ISS + 1, the SYN sent
+flag is set and the retransmission timer starts. A resent SYN also carries
+ISS and moves nothing.
 
 A SYN-ACK is accepted in SYN_SENT when its ACK flag is set and its ACK value
 is ISS + 1. The event pipeline then sets:
@@ -433,10 +434,12 @@ A synchronized session requests a pure ACK (sequence ``snd_nxt``, ACK
 
 A data, FIN or probe frame that carries the current ``rcv_nxt`` removes the
 first two conditions, so ACKs are piggybacked without any clear that could
-race with the receive side. ``ack_now`` is cleared by the send note of a
-pure ACK. When the event pipeline sets it in the cycle the note clears it,
-the set wins, so an owed answer is never lost. Several answers owed while one
-pure ACK is waiting are sent as that one frame.
+race with the receive side. The send note of a pure ACK clears ``ack_now``
+only for the answers owed when the scheduler took that frame, one cycle after
+its decision. An answer raised from the cycle of the take on, while the frame
+is built or waits for the port, keeps ``ack_now`` set, so one more pure ACK
+follows and an owed answer is never lost. Several answers owed before one take
+are sent as that one frame, and several raised after it as one further frame.
 
 While a speculative frame of the session is armed, a pure ACK is sent only
 ahead of it, while the frame is not committed and the port is not reserved,
@@ -660,6 +663,10 @@ it.
      - the FIN is applied first and restarts the timer
    * - ``ack_now`` set and the send note of a pure ACK
      - ``ack_now`` stays set and another pure ACK is sent
+   * - RTO or probe expiry, or an unacceptable ACK in SYN_SENT, after the
+       scheduler took the SYN, FIN, probe or RST answer that it raises again
+     - that frame is sent once more after the one taken, while it is still
+       owed
    * - window update and ARM check
      - the ARM check sees the window published the cycle before
 

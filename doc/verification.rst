@@ -704,7 +704,7 @@ Session state
 Both proofs use the wrapper ``dv/formal/tcp_state_formal.sv``, which drives
 ``yl_tcp_state`` (with ``yl_tcp_check`` and ``yl_tcp_event``) from free
 inputs: receive headers and events with any flags, sequence, ACK and window,
-commits, send notes, timer expiries, host commands and configuration. It
+commits, takes and send notes, timer expiries, host commands and configuration. It
 assumes only what the neighbours guarantee in :doc:`units`:
 
 * an OPEN finds its session CLOSED, with no commit or note of the session in
@@ -716,8 +716,9 @@ assumes only what the neighbours guarantee in :doc:`units`:
 * a speculative commit comes with its own ``CLS_SPEC`` note and only while no
   committed byte is unsent,
 * a data note starts at ``snd_nxt`` and carries at most the committed bytes not
-  yet sent, the SYN is sent at the ISS before the session is synchronized, and
-  the FIN at ``snd_nxt`` once every committed byte is sent,
+  yet sent, every SYN carries the ISS and the first one is sent before the
+  session is synchronized, and the FIN is at ``snd_nxt`` once every committed
+  byte is sent,
 * every receive event follows its own header, and events are at least two
   cycles apart (the shortest frame takes eight).
 
@@ -730,8 +731,9 @@ Invariant  Assertion
 1          the commit tail changes only on an ordinary commit or a
            speculative commit point, by exactly the committed length, or on
            an OPEN, which loads ISS + 1
-1          ``snd_nxt`` changes only on a send note, to its end, or on an
-           OPEN, which loads the ISS
+1          ``snd_nxt`` changes only on a data note, a speculative commit
+           point, or the first SYN or FIN note since the OPEN, to the note's
+           end, or on an OPEN, which loads the ISS
 1          ``snd_nxt`` never passes the commit tail but for the FIN, and the
            distance between them equals the committed bytes not yet sent
            (plus one before the SYN)
