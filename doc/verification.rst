@@ -209,6 +209,10 @@ Testbench, group             Tests
                              beat, an ABORT or another session's ACK, scaled
                              windows across 2^32, and ``REFUSE_ROOM`` after a
                              fast retransmit (below)
+``dv/top`` send port         a SYN-ACK on either side of the SYN's expiry
+                             tick, answers owed while a pure ACK is built or
+                             waits behind a long frame, and a FIN whose resend
+                             waits behind other go-backs when its ACK arrives
 ``dv/top`` lossy peer        every byte once and in order through a lossy link
                              (below)
 ``dv/top`` reset             reset in each phase of every port and of a
@@ -244,8 +248,8 @@ Testbench, group             Tests
 The top-level groups are kept in ``tb_toe_test_pkg.sv`` (end to end and
 directed) and in ``tb_toe_spec_tests.svh``, ``tb_toe_review_tests.svh``,
 ``tb_toe_rtx_tests.svh``, ``tb_toe_boundary_tests.svh``,
-``tb_toe_peer_tests.svh``, ``tb_toe_reset_tests.svh`` and
-``tb_toe_ack_tests.svh``.
+``tb_toe_peer_tests.svh``, ``tb_toe_reset_tests.svh``,
+``tb_toe_ack_tests.svh`` and ``tb_toe_send_tests.svh``.
 
 Each boundary test places two requests exactly on a boundary that
 :doc:`interface` gives (a kill or an RTO tick at the commit point, a COMMIT

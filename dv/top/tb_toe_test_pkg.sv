@@ -48,6 +48,7 @@ package tb_toe_test_pkg;
           if (!found) run_reset_test(name, found);
           if (!found) run_boundary_test(name, found);
           if (!found) run_ack_test(name, found);
+          if (!found) run_send_test(name, found);
           if (!found) env.error({"unknown test ", name});
         end
       endcase
@@ -858,5 +859,8 @@ package tb_toe_test_pkg;
 
     // ACK path tests
     `include "tb_toe_ack_tests.svh"
+
+    // Send port tests
+    `include "tb_toe_send_tests.svh"
   endclass
 endpackage

@@ -1,0 +1,684 @@
+// Send port tests, methods of toe_test
+
+task automatic run_send_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "syn_ack_at_rto_tick":      syn_ack_at_rto_tick();
+    "answers_while_ack_waits":  answers_while_ack_waits();
+    "fin_acked_during_go_back": fin_acked_during_go_back();
+    default: found = 0;
+  endcase
+endtask
+
+// Helpers
+
+// Report an error, and show it in the log beyond the environment's first 20
+function void send_fail(string text);
+  env.error(text);
+  if (env.error_count > 20) env.note({"ERROR: ", text});
+endfunction
+
+// A segment is seen by the session state from 4 cycles after its last FCS byte at the earliest, and a
+// decision reaches the lane 10 cycles after it is made. A pure ACK that starts fewer than 12 cycles
+// after a segment's last FCS byte was therefore decided without it.
+localparam int SEND_ANSWER_MIN = 12;
+
+// Cycles after a tick at which a trial writes its OPEN, so that every SYN ends at the same phase
+localparam int SEND_OPEN_PHASE = 65;
+
+// An ACK reaches the scheduler's request register within 6 cycles of its last FCS byte
+localparam int SEND_ACK_APPLIED = 6;
+
+// Sessions whose go-backs keep the retransmit path busy
+localparam int SEND_BUSY = 6;
+
+// Wait for the next frame on the transmit lane that still runs 12 cycles after its /S/, which only
+// a frame with payload does. Returns its /S/ cycle 12 cycles later, or -1 after limit cycles.
+task automatic send_next_long_start(int unsigned limit, output longint start);
+  longint began;
+  longint from;
+  bit     running;
+  start   = -1;
+  running = 0;
+  from    = now_cycle();
+  while (now_cycle() - from < limit) begin
+    bit [63:0] data;
+    bit [7:0]  ctrl;
+    bit        ended;
+    @(posedge env.misc.clk);
+    data = env.tx.vif.d;
+    ctrl = env.tx.vif.c;
+    if (ctrl[0] && data[7:0] == XG_START) begin
+      began   = now_cycle() - 1;
+      running = 1;
+      continue;
+    end
+    if (!running) continue;
+    ended = 0;
+    for (int lane = 0; lane < 8; lane++)
+      if (ctrl[lane] && data[8*lane+:8] inside {XG_TERM, XG_ERROR}) ended = 1;
+    if (ended) begin
+      running = 0;
+    end else if (now_cycle() - 1 - began >= 12) begin
+      start = began;
+      return;
+    end
+  end
+endtask
+
+// Start of the first frame of any session that starts after a cycle, -1 if none yet
+function longint send_first_start_after(longint cycle);
+  foreach (wire_starts[i]) if (wire_starts[i] > cycle) return wire_starts[i];
+  return -1;
+endfunction
+
+// Pure ACKs of a session from wire index mark on. Each must carry snd_nxt and the ACK value given,
+// and each trigger (the last FCS byte of a segment that calls for an answer) needs a pure ACK that
+// starts SEND_ANSWER_MIN to limit cycles after it. With distinct set, each trigger takes an ACK of its
+// own in order, otherwise one ACK may answer every segment it follows.
+function void send_check_answers(toe_session s, int mark, longint triggers[$], string names[$], bit [31:0] value,
+                                 bit distinct, longint limit, string tag);
+  longint starts[$];
+  bit     used[$];
+  string  key;
+  string  seen;
+  key  = session_key(s);
+  seen = "";
+  for (int i = mark; i < wire_frames.size(); i++) begin
+    yl_frame f;
+    if (wire_keys[i] != key) continue;
+    f = wire_frames[i];
+    if (f.flags != TCP_ACK || f.payload.size() != 0) begin
+      send_fail($sformatf("%s: session %0d sent %s at cycle %0d, expected pure ACKs only", tag, s.index,
+                          f.describe(), wire_starts[i]));
+      continue;
+    end
+    if (f.seq != s.snd_nxt || f.ack != value)
+      send_fail($sformatf("%s: pure ACK at cycle %0d carries %08x/%08x, expected snd_nxt %08x and ACK %08x", tag,
+                          wire_starts[i], f.seq, f.ack, s.snd_nxt, value));
+    starts.push_back(wire_starts[i]);
+    used.push_back(0);
+    seen = {seen, $sformatf(" %0d", wire_starts[i])};
+  end
+  if (seen == "") seen = " none";
+  if (starts.size() > triggers.size())
+    send_fail($sformatf("%s: %0d pure ACKs for %0d segments that call for one (starts%s)", tag, starts.size(),
+                        triggers.size(), seen));
+  foreach (triggers[t]) begin
+    int found;
+    found = -1;
+    foreach (starts[a]) begin
+      if (distinct && used[a]) continue;
+      if (starts[a] >= triggers[t] + SEND_ANSWER_MIN && starts[a] <= triggers[t] + limit) begin
+        found = a;
+        break;
+      end
+    end
+    if (found < 0)
+      send_fail($sformatf("%s: %s with its last FCS byte at cycle %0d got no pure ACK %08x of its own starting %0d to %0d cycles after it; pure ACK starts:%s",
+                          tag, names[t], triggers[t], value, SEND_ANSWER_MIN, limit, seen));
+    else used[found] = 1;
+  end
+endfunction
+
+// Stale SYN after the SYN-ACK
+
+// SYN-ACK of the test's peer with the MSS option, and window scale when the session's peer sends it
+function yl_frame send_syn_ack(toe_session s);
+  yl_frame f;
+  f = env.peer_frame(s, TCP_SYN | TCP_ACK, s.peer_iss, s.iss + 1);
+  f.tcp_options = {8'd2, 8'd4, s.peer_mss[15:8], s.peer_mss[7:0]};
+  if (s.peer_sends_wscale) f.tcp_options = {f.tcp_options, 8'd1, 8'd3, 8'd3, 8'(s.peer_shift_option)};
+  return f;
+endfunction
+
+// OPEN at a fixed phase after a tick, with the test as the peer, and wait for the SYN
+task automatic send_open_syn(toe_session s, output int index);
+  int mark;
+  env.own_checks[s.index] = 1;
+  s.vlan_en     = 0;
+  s.peer_window = 16'hFFFF;
+  wait_until(tick_after(now_cycle(), 1) + SEND_OPEN_PHASE);
+  mark = wire_frames.size();
+  env.open_session(s);
+  next_wire_frame(s, mark, 2000, index);
+  if (index < 0) begin
+    send_fail($sformatf("session %0d sent no SYN after OPEN", s.index));
+    return;
+  end
+  if (wire_frames[index].flags != TCP_SYN || wire_frames[index].seq != s.iss) begin
+    send_fail($sformatf("session %0d: first frame after OPEN is %s, expected a SYN at ISS %08x", s.index,
+                        wire_frames[index].describe(), s.iss));
+    index = -1;
+  end
+endtask
+
+// Hand a session the test has opened over to the environment model
+function void send_hand_over(toe_session s, int unsigned syns, longint established);
+  s.state             = TCP_ESTABLISHED;
+  s.rcv_nxt           = s.peer_iss + 1;
+  s.snd_una           = s.iss + 1;
+  s.snd_nxt           = s.iss + 1;
+  s.right_edge        = s.iss + 1 + s.peer_window;
+  s.snd_wl1           = s.peer_iss;
+  s.snd_wl2           = s.iss + 1;
+  s.eff_mss           = (s.peer_mss < s.mss) ? s.peer_mss : s.mss;
+  s.peer_shift        = s.peer_sends_wscale ? ((s.peer_shift_option > 14) ? 14 : s.peer_shift_option) : 0;
+  s.ack_valid         = 1;
+  s.last_ack          = s.rcv_nxt;
+  s.established_cycle = established;
+  s.peer_rcv_nxt      = s.iss + 1;
+  s.peer_snd_nxt      = s.peer_iss + 1;
+  s.peer_snd_una      = s.peer_iss + 1;
+  s.peer_state        = PEER_OPEN;
+  s.syn_frames        = syns;
+  if (syns > 1) begin
+    s.rtx_frames    += syns - 1;
+    s.rtx_allowance += syns - 1;
+  end
+  env.own_checks[s.index] = 0;
+endfunction
+
+// Frames of a session after its SYN, up to a cycle: SYNs at ISS only, and a first pure ACK at ISS + 1
+task automatic send_watch_handshake(toe_session s, int syn, longint stop_at, longint syn_ack_end, string tag,
+                                    output int unsigned syns);
+  string key;
+  bit    acked;
+  wait_until(stop_at);
+  key   = session_key(s);
+  syns  = 1;
+  acked = 0;
+  for (int i = syn + 1; i < wire_frames.size(); i++) begin
+    yl_frame f;
+    if (wire_keys[i] != key) continue;
+    f = wire_frames[i];
+    if (f.flags == TCP_SYN) begin
+      syns++;
+      if (f.seq != s.iss || f.ack != 0)
+        send_fail($sformatf("%s: SYN at cycle %0d (%0d cycles after the SYN-ACK) carries sequence %08x, expected ISS %08x",
+                            tag, wire_starts[i], wire_starts[i] - syn_ack_end, f.seq, s.iss));
+      else if (wire_starts[i] > syn_ack_end)
+        env.note($sformatf("  %s: SYN at ISS starts %0d cycles after the SYN-ACK", tag, wire_starts[i] - syn_ack_end));
+      if (acked)
+        send_fail($sformatf("%s: SYN at cycle %0d after the session's ACK of the SYN-ACK", tag, wire_starts[i]));
+    end else if (f.flags == TCP_ACK && f.payload.size() == 0) begin
+      if (!acked && (f.seq != s.iss + 1 || f.ack != s.peer_iss + 1))
+        send_fail($sformatf("%s: first pure ACK at cycle %0d is %08x/%08x, expected ISS + 1 %08x and %08x", tag,
+                            wire_starts[i], f.seq, f.ack, s.iss + 1, s.peer_iss + 1));
+      else if (acked)
+        send_fail($sformatf("%s: second pure ACK at cycle %0d (%08x/%08x) with nothing owed", tag, wire_starts[i],
+                            f.seq, f.ack));
+      acked = 1;
+    end else begin
+      send_fail($sformatf("%s: unexpected frame %s at cycle %0d", tag, f.describe(), wire_starts[i]));
+    end
+  end
+  if (!acked) send_fail($sformatf("%s: no pure ACK of the SYN-ACK by cycle %0d", tag, stop_at));
+endtask
+
+// RTO_INIT 2. Each trial opens a session at the same tick phase and answers its SYN with a SYN-ACK
+// whose last FCS byte is offset cycles before the tick on which the SYN's timer expires (after it for
+// a negative offset). A SYN that leaves after the SYN-ACK must carry the ISS, the first pure ACK ISS + 1,
+// and the order sent afterwards ISS + 1.
+task automatic syn_ack_at_rto_tick();
+  int unsigned picked[$];
+  int unsigned used[$];
+  int          placed[int];
+  toe_session  s;
+  int          syn;
+  int          resend;
+  int          expiry_tick;
+  int          phase_ref;
+  int          latency;
+  int          next;
+  int          wanted[$];
+  longint      handed;
+  yl_rx_item   item;
+  int unsigned syns;
+
+  ackt_start_monitors();
+  rtx_timers(2, 16, 4);
+  void'(pick_sessions(NUM_SESSIONS, picked));
+  next = 0;
+
+  // Calibrate the expiry tick with a SYN that is not answered
+  s = env.sessions[picked[next++]];
+  used.push_back(s.index);
+  phase("expiry tick of an unanswered SYN");
+  send_open_syn(s, syn);
+  if (syn < 0) return;
+  next_wire_frame(s, syn + 1, (env.globals.rto_init + 3) * TICK_CYCLES, resend);
+  if (resend < 0 || wire_frames[resend].flags != TCP_SYN || wire_frames[resend].seq != s.iss) begin
+    send_fail($sformatf("session %0d: SYN not resent at ISS %08x after RTO_INIT %0d ticks", s.index, s.iss,
+                        env.globals.rto_init));
+    return;
+  end
+  expiry_tick = rtx_tick_number(wire_ends[syn], wire_starts[resend]);
+  phase_ref   = int'(wire_ends[syn] - tick_at_or_before(wire_ends[syn]));
+  env.note($sformatf("SYN ends %0d cycles after a tick, resent after tick %0d from its end", phase_ref, expiry_tick));
+  if (phase_ref < 15 || phase_ref > TICK_CYCLES - 15)
+    send_fail($sformatf("SYN ends %0d cycles after a tick, too close to a tick to count its expiry", phase_ref));
+  if (expiry_tick != env.globals.rto_init && expiry_tick != env.globals.rto_init + 1)
+    send_fail($sformatf("SYN resent after tick %0d, RTO_INIT %0d", expiry_tick, env.globals.rto_init));
+  spec_edge(handed);
+  item = env.send_frame(send_syn_ack(s), s.index);
+  s.expect_event(EVT_ESTABLISHED, 0, now_cycle());
+  rtx_wait_fcs(item);
+  latency = int'(item.fcs_cycle - handed);
+  send_watch_handshake(s, resend, item.fcs_cycle + 4 * TICK_CYCLES, item.fcs_cycle, "calibration", syns);
+  send_hand_over(s, syns + 1, item.fcs_cycle);
+  order_when_room(s, $urandom_range(s.eff_mss, 1));
+
+  // Offsets of the SYN-ACK's end before the expiry tick, then any that the lane phase skipped
+  for (int offset = -6; offset <= 20; offset++) wanted.push_back(offset);
+  while (wanted.size() != 0 && next < NUM_SESSIONS) begin
+    int     offset;
+    int     achieved;
+    int     phase_now;
+    longint tick;
+    string  tag;
+
+    offset = wanted.pop_front();
+    rtx_wait_sent(s);
+    env.wait_cycles(100);
+    s = env.sessions[picked[next++]];
+    used.push_back(s.index);
+    send_open_syn(s, syn);
+    if (syn < 0) return;
+    phase_now = int'(wire_ends[syn] - tick_at_or_before(wire_ends[syn]));
+    if (phase_now < 15 || phase_now > TICK_CYCLES - 15)
+      send_fail($sformatf("session %0d: SYN ends %0d cycles after a tick, too close to a tick to count its expiry",
+                          s.index, phase_now));
+    tick = tick_after(wire_ends[syn], expiry_tick);
+
+    // Place the SYN-ACK's last FCS byte offset cycles before the expiry tick
+    do spec_edge(handed); while (handed < tick - offset - latency);
+    item = env.send_frame(send_syn_ack(s), s.index);
+    s.expect_event(EVT_ESTABLISHED, 0, now_cycle());
+    rtx_wait_fcs(item);
+    latency  = int'(item.fcs_cycle - handed);
+    achieved = int'(tick - item.fcs_cycle);
+    tag = $sformatf("session %0d, SYN ends %0d cycles after a tick, SYN-ACK ends %0d cycles before the expiry tick %0d",
+                    s.index, phase_now, achieved, tick);
+    phase(tag);
+    placed[achieved] = placed.exists(achieved) ? placed[achieved] + 1 : 1;
+    send_watch_handshake(s, syn, item.fcs_cycle + 4 * TICK_CYCLES, item.fcs_cycle, tag, syns);
+    send_hand_over(s, syns, item.fcs_cycle);
+    order_when_room(s, $urandom_range(s.eff_mss, 1));
+
+    // Try the offsets that were not placed once more
+    if (wanted.size() == 0) begin
+      for (int missing = -2; missing <= 16; missing++) begin
+        int tries;
+        tries = 0;
+        foreach (wanted[w]) if (wanted[w] == missing) tries++;
+        if (!placed.exists(missing) && tries == 0 && next < NUM_SESSIONS - 1) wanted.push_back(missing);
+      end
+      if (wanted.size() != 0) env.note($sformatf("offsets %p not placed yet, trying again", wanted));
+    end
+  end
+  for (int offset = -2; offset <= 16; offset++)
+    if (!placed.exists(offset)) send_fail($sformatf("no SYN-ACK ended %0d cycles before the expiry tick", offset));
+  begin
+    string text;
+    text = "";
+    foreach (placed[offset]) text = {text, $sformatf(" %0d", offset)};
+    env.note($sformatf("SYN-ACKs ended before the expiry tick by:%s cycles", text));
+  end
+
+  phase("orders sent, registers, close");
+  env.wait_quiet();
+  check_registers(used);
+  close_and_wait(used);
+  env.close_counters(counters);
+endtask
+
+// Answers owed while a pure ACK is built or waits
+
+// An in-order 40-byte segment, then an old copy of it or a segment beyond a 40-byte hole, gap cycles
+// later. Each calls for a pure ACK of its own unless the first ACK starts late enough to answer both.
+task automatic send_pair_trial(toe_session s, bit ahead, int gap, string tag);
+  yl_frame   first;
+  yl_frame   second;
+  yl_rx_item one;
+  yl_rx_item two;
+  longint    handed;
+  longint    later;
+  bytes_t    data;
+  bit [31:0] seq;
+  int        mark;
+  longint    triggers[$];
+  string     names[$];
+
+  env.wait_cycles(60);
+  mark  = wire_frames.size();
+  seq   = s.peer_snd_nxt;
+  data  = env.random_bytes(40);
+  first = env.peer_frame(s, TCP_ACK | TCP_PSH, seq, s.snd_una);
+  first.payload = data;
+  second = env.peer_frame(s, TCP_ACK | TCP_PSH, ahead ? seq + 80 : seq, s.snd_una);
+  second.payload = ahead ? env.random_bytes(40) : data;
+  spec_edge(handed);
+  one = env.send_frame(first, s.index);
+  s.peer_snd_nxt += 40;
+  do spec_edge(later); while (later < handed + gap);
+  two = env.send_frame(second, s.index);
+  rtx_wait_fcs(two);
+  env.wait_cycles(400);
+  triggers = '{one.fcs_cycle, two.fcs_cycle};
+  names    = '{"the new segment", ahead ? "the segment beyond the hole" : "the old copy"};
+  send_check_answers(s, mark, triggers, names, seq + 40, 0, 250,
+                     $sformatf("%s, second segment %0d cycles after the first", tag, two.fcs_cycle - one.fcs_cycle));
+endtask
+
+// Keep 1460-byte orders of a session queued until send_feed_stop is set
+bit send_feed_stop;
+
+task automatic send_feed(toe_session s);
+  while (!send_feed_stop) begin
+    order_when_room(s, 1460);
+    @(posedge env.misc.clk);
+  end
+endtask
+
+// While another session sends long frames back to back, an in-order segment early in one of them makes
+// the session's pure ACK wait behind it, and an out-of-order segment arrives offset cycles after the
+// start of that frame and of the next two. Each out-of-order segment arrives after the answer to the
+// one before was decided, so it needs a duplicate ACK of its own, and the peer sees its third one.
+task automatic send_long_frame_round(toe_session x, toe_session y, int offset, output bit placed);
+  longint    start;
+  longint    handed;
+  longint    triggers[$];
+  string     names[$];
+  bit [31:0] seq;
+  int        mark;
+  yl_frame   f;
+  yl_rx_item item;
+  int        latency;
+  longint    first_at;
+  string     tag;
+
+  placed = 0;
+  tag = $sformatf("out-of-order segments %0d cycles into long frames", offset);
+  rtx_hold_peer(x);
+  send_feed_stop = 0;
+  fork
+    send_feed(y);
+  join_none
+  send_next_long_start(5000, start);
+  if (start < 0) begin
+    send_fail($sformatf("%s: no long frame of session %0d", tag, y.index));
+    send_feed_stop = 1;
+    return;
+  end
+  mark = wire_frames.size();
+  seq  = x.peer_snd_nxt;
+
+  // In-order segment early in the first long frame
+  f = env.peer_frame(x, TCP_ACK | TCP_PSH, seq, x.snd_una);
+  f.payload = env.random_bytes(40);
+  spec_edge(handed);
+  item = env.send_frame(f, x.index);
+  x.peer_snd_nxt += 40;
+  rtx_wait_fcs(item);
+  latency = int'(item.fcs_cycle - handed);
+  triggers.push_back(item.fcs_cycle);
+  names.push_back("the in-order segment");
+  first_at = (item.fcs_cycle + 24 > start + offset) ? item.fcs_cycle + 24 : start + offset;
+
+  // One segment beyond a 40-byte hole in each of three long frames
+  for (int k = 0; k < 3; k++) begin
+    if (k != 0) begin
+      send_next_long_start(2000, start);
+      if (start < 0) begin
+        send_fail($sformatf("%s: no long frame %0d of session %0d", tag, k, y.index));
+        send_feed_stop = 1;
+        return;
+      end
+    end
+    f = env.peer_frame(x, TCP_ACK | TCP_PSH, seq + 80 + 40 * k, x.snd_una);
+    f.payload = env.random_bytes(40);
+    do spec_edge(handed); while (handed < ((k == 0) ? first_at : start + offset) - latency);
+    item = env.send_frame(f, x.index);
+    rtx_wait_fcs(item);
+    triggers.push_back(item.fcs_cycle);
+    names.push_back($sformatf("out-of-order segment %0d, %0d cycles into a long frame", k + 1,
+                              item.fcs_cycle - start));
+    env.note($sformatf("  out-of-order segment %0d ends %0d cycles after the long frame's /S/ at %0d", k + 1,
+                       item.fcs_cycle - start, start));
+  end
+  send_feed_stop = 1;
+  env.wait_cycles(1000);
+  send_check_answers(x, mark, triggers, names, seq + 40, 1, 800, tag);
+  placed = 1;
+endtask
+
+task automatic answers_while_ack_waits();
+  int unsigned picked[$];
+  toe_session  x;
+  toe_session  y;
+  int unsigned in_flight[3] = '{0, 200, 1400};
+  int          offsets[4] = '{25, 70, 120, 165};
+
+  ackt_start_monitors();
+  rtx_timers(1000, 4000, 4);
+  env.throttle_rx = 0;
+  env.payload.ready_percent = 100;
+  ackt_open(2, picked);
+  x = env.sessions[picked[0]];
+  y = env.sessions[picked[1]];
+
+  // Idle port, a second segment at each gap behind an in-order one
+  foreach (in_flight[i]) begin
+    rtx_hold_peer(x);
+    if (in_flight[i] != 0) begin
+      env.queue_order(x.index, in_flight[i]);
+      rtx_wait_sent(x);
+    end
+    for (int ahead = 0; ahead < 2; ahead++) begin
+      phase($sformatf("%0d bytes in flight, an in-order segment and %s", in_flight[i],
+                      ahead ? "one beyond a hole" : "its old copy"));
+      for (int gap = 14; gap <= 45; gap++)
+        send_pair_trial(x, ahead[0], gap, $sformatf("%0d bytes in flight, %s", in_flight[i],
+                                                    ahead ? "segment beyond a hole" : "old copy"));
+    end
+    ackt_quiet(x);
+  end
+
+  // Duplicate ACKs owed while pure ACKs wait behind long frames
+  foreach (offsets[i]) begin
+    bit placed;
+    phase($sformatf("three out-of-order segments %0d cycles into long frames of session %0d", offsets[i], y.index));
+    env.queue_order(x.index, 200);
+    rtx_wait_sent(x);
+    send_long_frame_round(x, y, offsets[i], placed);
+    ackt_quiet(x);
+    if (!placed) break;
+  end
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// FIN resent after its ACK
+
+// Busy sessions each send three 1200-byte segments that the peer holds unacknowledged, so with
+// RTO_MAX equal to RTO_INIT their go-backs follow each other about every RTO. A FIN session closes
+// once they have started. Its FIN is lost, its RTO expires while the go-backs fill the retransmit path, and the ACK of the FIN (with the peer's FIN in half of the
+// trials) ends delay cycles after the expiry tick. No FIN of the session may start once that ACK
+// has been applied, other than the frame already prepared then.
+task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit with_fin, output bit exercised);
+  int        mark;
+  int        events_from;
+  int        fin;
+  int        answers;
+  longint    from;
+  longint    expiry_event;
+  longint    tick;
+  longint    c;
+  longint    prepared;
+  yl_frame   ack;
+  yl_rx_item item;
+  string     key;
+  string     tag;
+
+  exercised = 0;
+  key = session_key(f);
+  foreach (busy[i]) rtx_hold_peer(busy[i]);
+  mark        = wire_frames.size();
+  events_from = event_codes.size();
+  foreach (busy[i]) repeat (3) env.queue_order(busy[i].index, 1200);
+
+  // Close once the first go-back of a busy session has started, so that the FIN's own expiry falls in
+  // a later round of go-backs
+  from = now_cycle();
+  forever begin
+    int started;
+    started = 0;
+    foreach (busy[i]) if (first_event_cycle(busy[i].index, EVT_RETRANSMIT, events_from) >= 0) started++;
+    if (started != 0) break;
+    if (now_cycle() - from > (env.globals.rto_init + 30) * TICK_CYCLES) begin
+      send_fail("no busy session started a go-back");
+      return;
+    end
+    @(posedge env.misc.clk);
+  end
+  env.own_checks[f.index] = 1;
+  env.close_session(f);
+  next_wire_frame(f, mark, 4000, fin);
+  if (fin < 0 || wire_frames[fin].flags != (TCP_FIN | TCP_ACK) || wire_frames[fin].seq != f.commit_tail ||
+      wire_frames[fin].ack != f.rcv_nxt) begin
+    send_fail($sformatf("session %0d: no FIN at %08x/%08x after CLOSE%s", f.index, f.commit_tail, f.rcv_nxt,
+                        (fin < 0) ? "" : {", sent ", wire_frames[fin].describe()}));
+    return;
+  end
+  f.fin_sent = 1;
+  f.snd_nxt  = f.commit_tail + 1;
+  f.state    = TCP_FIN_WAIT_1;
+
+  // The expiry tick of the lost FIN, from its RETRANSMIT event
+  from = now_cycle();
+  while (first_event_cycle(f.index, EVT_RETRANSMIT, events_from) < 0 &&
+         now_cycle() - from < (env.globals.rto_init + 3) * TICK_CYCLES)
+    @(posedge env.misc.clk);
+  expiry_event = first_event_cycle(f.index, EVT_RETRANSMIT, events_from);
+  if (expiry_event < 0) begin
+    send_fail($sformatf("session %0d: no RETRANSMIT event for the lost FIN", f.index));
+    return;
+  end
+  tick = tick_at_or_before(expiry_event);
+  if (tick < tick_after(wire_starts[fin], env.globals.rto_init) ||
+      tick > tick_after(wire_ends[fin], env.globals.rto_init + 1))
+    send_fail($sformatf("session %0d: FIN sent at cycle %0d expired on the tick at %0d, RTO_INIT %0d", f.index,
+                        wire_starts[fin], tick, env.globals.rto_init));
+
+  // ACK of the FIN, with the peer's own FIN in half of the trials
+  ack = env.peer_frame(f, with_fin ? (TCP_FIN | TCP_ACK) : TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
+  ackt_send_at(ack, f.index, tick + delay, item);
+  c   = item.fcs_cycle;
+  tag = $sformatf("session %0d, ACK%s of the FIN ends %0d cycles after the expiry tick %0d", f.index,
+                  with_fin ? " and FIN" : "", c - tick, tick);
+  phase(tag);
+  f.snd_una = f.commit_tail + 1;
+  if (with_fin) begin
+    f.peer_snd_nxt += 1;
+    f.rcv_nxt      += 1;
+    f.expect_event(EVT_PEER_CLOSED, 0, c);
+    env.enter_time_wait(f, c);
+  end else begin
+    f.state = TCP_FIN_WAIT_2;
+  end
+
+  // Let the go-backs drain, then look at every frame of the session. The trial counts only if the
+  // resend had not started by the time the ACK was applied.
+  wait_until(c + 4000);
+  exercised = 1;
+  for (int w = fin + 1; w < wire_frames.size(); w++)
+    if (wire_keys[w] == key && wire_frames[w].flags[0] && wire_starts[w] <= c + SEND_ACK_APPLIED) exercised = 0;
+  prepared = send_first_start_after(c + SEND_ACK_APPLIED);
+  answers  = 0;
+  for (int w = fin + 1; w < wire_frames.size(); w++) begin
+    yl_frame g;
+    if (wire_keys[w] != key) continue;
+    g = wire_frames[w];
+    if (g.flags[0]) begin
+      if (g.seq != f.commit_tail)
+        send_fail($sformatf("%s: FIN resent at cycle %0d with sequence %08x, expected the commit tail %08x", tag,
+                            wire_starts[w], g.seq, f.commit_tail));
+      if (wire_starts[w] > c + SEND_ACK_APPLIED && wire_starts[w] != prepared)
+        send_fail($sformatf("%s: FIN resent at cycle %0d in %s, %0d cycles after the ACK of the FIN was applied (last FCS byte at %0d, applied by %0d, frame prepared then starts at %0d)",
+                            tag, wire_starts[w], f.state.name(), wire_starts[w] - c - SEND_ACK_APPLIED, c,
+                            c + SEND_ACK_APPLIED, prepared));
+      else f.rtx_frames++;
+    end else if (g.flags == TCP_ACK && g.payload.size() == 0 && wire_starts[w] > c) begin
+      answers++;
+      if (!with_fin || g.seq != f.commit_tail + 1 || g.ack != f.rcv_nxt || answers > 1)
+        send_fail($sformatf("%s: pure ACK %08x/%08x at cycle %0d, expected only one, at %08x/%08x, for the peer's FIN",
+                            tag, g.seq, g.ack, wire_starts[w], f.commit_tail + 1, f.rcv_nxt));
+    end else begin
+      send_fail($sformatf("%s: unexpected frame %s at cycle %0d", tag, g.describe(), wire_starts[w]));
+    end
+  end
+  if (with_fin && answers == 0) send_fail($sformatf("%s: the peer's FIN was not acknowledged", tag));
+  env.note($sformatf("  %s: %s", tag, exercised ? "the FIN was not resent before the ACK was applied" :
+                     "the FIN was resent before the ACK was applied"));
+
+  // Release the busy sessions, close the peer's side and let TIME_WAIT end
+  foreach (busy[i]) rtx_release_peer(busy[i]);
+  if (!with_fin) begin
+    int index;
+    mark = wire_frames.size();
+    ack = env.peer_frame(f, TCP_FIN | TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
+    item = env.send_frame(ack, f.index);
+    rtx_wait_fcs(item);
+    f.peer_snd_nxt += 1;
+    f.rcv_nxt      += 1;
+    f.expect_event(EVT_PEER_CLOSED, 0, item.fcs_cycle);
+    env.enter_time_wait(f, item.fcs_cycle);
+    next_wire_frame(f, mark, 1000, index);
+    if (index < 0 || wire_frames[index].flags != TCP_ACK || wire_frames[index].seq != f.commit_tail + 1 ||
+        wire_frames[index].ack != f.rcv_nxt)
+      send_fail($sformatf("%s: the peer's FIN in FIN_WAIT_2 was not acknowledged at %08x/%08x", tag,
+                          f.commit_tail + 1, f.rcv_nxt));
+  end
+  f.ack_valid     = 1;
+  f.last_ack      = f.rcv_nxt;
+  f.rtx_allowance = 1;
+  env.wait_quiet();
+  env.own_checks[f.index] = 0;
+endtask
+
+task automatic fin_acked_during_go_back();
+  int unsigned picked[$];
+  toe_session  busy[$];
+  int          delays[7] = '{20, 45, 70, 95, 120, 145, 170};
+  int          exercised;
+  int          trials;
+
+  ackt_start_monitors();
+  env.throttle_rx = 0;
+  rtx_timers(30, 30, 8);
+  ackt_open(SEND_BUSY + 2 * $size(delays), picked);
+  for (int i = 0; i < SEND_BUSY; i++) busy.push_back(env.sessions[picked[i]]);
+  bnd_rx_calibrate(busy[0]);
+
+  exercised = 0;
+  trials    = 0;
+  foreach (delays[i]) begin
+    for (int with_fin = 0; with_fin < 2; with_fin++) begin
+      toe_session f;
+      bit         counted;
+      f = env.sessions[picked[SEND_BUSY + 2 * i + with_fin]];
+      phase($sformatf("session %0d closes behind %0d go-backs, ACK%s of its FIN %0d cycles after the expiry", f.index,
+                      SEND_BUSY, with_fin ? " and FIN" : "", delays[i]));
+      send_fin_trial(f, busy, delays[i], with_fin[0], counted);
+      trials++;
+      if (counted) exercised++;
+    end
+  end
+  env.note($sformatf("%0d of %0d trials had the FIN resend still owed when its ACK was applied", exercised, trials));
+  if (exercised * 2 < trials)
+    send_fail($sformatf("only %0d of %0d trials had the FIN resend still owed when its ACK was applied", exercised,
+                        trials));
+  check_registers(picked[0:SEND_BUSY-1]);
+  env.close_counters(counters);
+endtask
