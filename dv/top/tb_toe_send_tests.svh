@@ -366,7 +366,7 @@ task automatic send_pair_trial(toe_session s, bit ahead, int gap, string tag);
   rtx_wait_fcs(two);
   env.wait_cycles(400);
   triggers = '{one.fcs_cycle, two.fcs_cycle};
-  names    = '{"the new segment", ahead ? "the segment beyond the hole" : "the old copy"};
+  names    = '{"the new segment", ahead ? string'("the segment beyond the hole") : string'("the old copy")};
   send_check_answers(s, mark, triggers, names, seq + 40, 0, 250,
                      $sformatf("%s, second segment %0d cycles after the first", tag, two.fcs_cycle - one.fcs_cycle));
 endtask
@@ -477,10 +477,10 @@ task automatic answers_while_ack_waits();
     end
     for (int ahead = 0; ahead < 2; ahead++) begin
       phase($sformatf("%0d bytes in flight, an in-order segment and %s", in_flight[i],
-                      ahead ? "one beyond a hole" : "its old copy"));
+                      ahead ? string'("one beyond a hole") : string'("its old copy")));
       for (int gap = 14; gap <= 45; gap++)
         send_pair_trial(x, ahead[0], gap, $sformatf("%0d bytes in flight, %s", in_flight[i],
-                                                    ahead ? "segment beyond a hole" : "old copy"));
+                                                    ahead ? string'("segment beyond a hole") : string'("old copy")));
     end
     ackt_quiet(x);
   end
@@ -576,7 +576,7 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
   ackt_send_at(ack, f.index, tick + delay, item);
   c   = item.fcs_cycle;
   tag = $sformatf("session %0d, ACK%s of the FIN ends %0d cycles after the expiry tick %0d", f.index,
-                  with_fin ? " and FIN" : "", c - tick, tick);
+                  with_fin ? string'(" and FIN") : string'(""), c - tick, tick);
   phase(tag);
   f.snd_una = f.commit_tail + 1;
   if (with_fin) begin
@@ -588,45 +588,10 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
     f.state = TCP_FIN_WAIT_2;
   end
 
-  // Let the go-backs drain, then look at every frame of the session. The trial counts only if the
-  // resend had not started by the time the ACK was applied.
+  // Release the busy sessions and close the peer's side
   wait_until(c + 4000);
-  exercised = 1;
-  for (int w = fin + 1; w < wire_frames.size(); w++)
-    if (wire_keys[w] == key && wire_frames[w].flags[0] && wire_starts[w] <= c + SEND_ACK_APPLIED) exercised = 0;
-  prepared = send_first_start_after(c + SEND_ACK_APPLIED);
-  answers  = 0;
-  for (int w = fin + 1; w < wire_frames.size(); w++) begin
-    yl_frame g;
-    if (wire_keys[w] != key) continue;
-    g = wire_frames[w];
-    if (g.flags[0]) begin
-      if (g.seq != f.commit_tail)
-        send_fail($sformatf("%s: FIN resent at cycle %0d with sequence %08x, expected the commit tail %08x", tag,
-                            wire_starts[w], g.seq, f.commit_tail));
-      if (wire_starts[w] > c + SEND_ACK_APPLIED && wire_starts[w] != prepared)
-        send_fail($sformatf("%s: FIN resent at cycle %0d in %s, %0d cycles after the ACK of the FIN was applied (last FCS byte at %0d, applied by %0d, frame prepared then starts at %0d)",
-                            tag, wire_starts[w], f.state.name(), wire_starts[w] - c - SEND_ACK_APPLIED, c,
-                            c + SEND_ACK_APPLIED, prepared));
-      else f.rtx_frames++;
-    end else if (g.flags == TCP_ACK && g.payload.size() == 0 && wire_starts[w] > c) begin
-      answers++;
-      if (!with_fin || g.seq != f.commit_tail + 1 || g.ack != f.rcv_nxt || answers > 1)
-        send_fail($sformatf("%s: pure ACK %08x/%08x at cycle %0d, expected only one, at %08x/%08x, for the peer's FIN",
-                            tag, g.seq, g.ack, wire_starts[w], f.commit_tail + 1, f.rcv_nxt));
-    end else begin
-      send_fail($sformatf("%s: unexpected frame %s at cycle %0d", tag, g.describe(), wire_starts[w]));
-    end
-  end
-  if (with_fin && answers == 0) send_fail($sformatf("%s: the peer's FIN was not acknowledged", tag));
-  env.note($sformatf("  %s: %s", tag, exercised ? "the FIN was not resent before the ACK was applied" :
-                     "the FIN was resent before the ACK was applied"));
-
-  // Release the busy sessions, close the peer's side and let TIME_WAIT end
   foreach (busy[i]) rtx_release_peer(busy[i]);
   if (!with_fin) begin
-    int index;
-    mark = wire_frames.size();
     ack = env.peer_frame(f, TCP_FIN | TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
     item = env.send_frame(ack, f.index);
     rtx_wait_fcs(item);
@@ -634,16 +599,43 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
     f.rcv_nxt      += 1;
     f.expect_event(EVT_PEER_CLOSED, 0, item.fcs_cycle);
     env.enter_time_wait(f, item.fcs_cycle);
-    next_wire_frame(f, mark, 1000, index);
-    if (index < 0 || wire_frames[index].flags != TCP_ACK || wire_frames[index].seq != f.commit_tail + 1 ||
-        wire_frames[index].ack != f.rcv_nxt)
-      send_fail($sformatf("%s: the peer's FIN in FIN_WAIT_2 was not acknowledged at %08x/%08x", tag,
-                          f.commit_tail + 1, f.rcv_nxt));
   end
   f.ack_valid     = 1;
   f.last_ack      = f.rcv_nxt;
   f.rtx_allowance = 1;
   env.wait_quiet();
+
+  // Every frame of the session up to CLOSED. The trial counts only if the resend had not started by the
+  // time the ACK was applied.
+  prepared  = send_first_start_after(c + SEND_ACK_APPLIED);
+  answers   = 0;
+  exercised = 1;
+  for (int w = fin + 1; w < wire_frames.size(); w++) begin
+    yl_frame g;
+    if (wire_keys[w] != key) continue;
+    g = wire_frames[w];
+    if (g.flags[0]) begin
+      if (wire_starts[w] <= c + SEND_ACK_APPLIED) exercised = 0;
+      if (g.seq != f.commit_tail)
+        send_fail($sformatf("%s: FIN resent at cycle %0d with sequence %08x, expected the commit tail %08x", tag,
+                            wire_starts[w], g.seq, f.commit_tail));
+      if (wire_starts[w] > c + SEND_ACK_APPLIED && wire_starts[w] != prepared)
+        send_fail($sformatf("%s: FIN resent at cycle %0d, %0d cycles after the ACK of the FIN was applied (last FCS byte at %0d, applied by %0d, the frame prepared then starts at %0d)",
+                            tag, wire_starts[w], wire_starts[w] - c - SEND_ACK_APPLIED, c, c + SEND_ACK_APPLIED,
+                            prepared));
+      else f.rtx_frames++;
+    end else if (g.flags == TCP_ACK && g.payload.size() == 0 && wire_starts[w] > c) begin
+      answers++;
+      if (g.seq != f.commit_tail + 1 || g.ack != f.rcv_nxt || answers > 1)
+        send_fail($sformatf("%s: pure ACK %08x/%08x at cycle %0d, expected only one, at %08x/%08x, for the peer's FIN",
+                            tag, g.seq, g.ack, wire_starts[w], f.commit_tail + 1, f.rcv_nxt));
+    end else begin
+      send_fail($sformatf("%s: unexpected frame %s at cycle %0d", tag, g.describe(), wire_starts[w]));
+    end
+  end
+  if (answers == 0) send_fail($sformatf("%s: the peer's FIN was not acknowledged", tag));
+  env.note($sformatf("  %s: %s", tag, exercised ? "the FIN was not resent before the ACK was applied" :
+                     "the FIN was resent before the ACK was applied"));
   env.own_checks[f.index] = 0;
 endtask
 
@@ -669,7 +661,7 @@ task automatic fin_acked_during_go_back();
       bit         counted;
       f = env.sessions[picked[SEND_BUSY + 2 * i + with_fin]];
       phase($sformatf("session %0d closes behind %0d go-backs, ACK%s of its FIN %0d cycles after the expiry", f.index,
-                      SEND_BUSY, with_fin ? " and FIN" : "", delays[i]));
+                      SEND_BUSY, with_fin ? string'(" and FIN") : string'(""), delays[i]));
       send_fin_trial(f, busy, delays[i], with_fin[0], counted);
       trials++;
       if (counted) exercised++;
