@@ -385,6 +385,8 @@ endtask
 // the session's pure ACK wait behind it, and an out-of-order segment arrives offset cycles after the
 // start of that frame and of the next two. Each out-of-order segment arrives after the answer to the
 // one before was decided, so it needs a duplicate ACK of its own, and the peer sees its third one.
+// The test checks the session itself, because the model takes a pure ACK that starts well after a
+// segment as its answer even when it was decided before the segment.
 task automatic send_long_frame_round(toe_session x, toe_session y, int offset, output bit placed);
   longint    start;
   longint    handed;
@@ -397,10 +399,17 @@ task automatic send_long_frame_round(toe_session x, toe_session y, int offset, o
   int        latency;
   longint    first_at;
   string     tag;
+  bytes_t    in_order;
+  bytes_t    group;
+  yl_rx_beat beat;
+  int        good;
+  int        bad;
 
   placed = 0;
   tag = $sformatf("out-of-order segments %0d cycles into long frames", offset);
   rtx_hold_peer(x);
+  env.own_checks[x.index] = 1;
+  while (env.own_rx.try_get(beat)) ;
   send_feed_stop = 0;
   fork
     send_feed(y);
@@ -417,6 +426,7 @@ task automatic send_long_frame_round(toe_session x, toe_session y, int offset, o
   // In-order segment early in the first long frame
   f = env.peer_frame(x, TCP_ACK | TCP_PSH, seq, x.snd_una);
   f.payload = env.random_bytes(40);
+  in_order  = f.payload;
   spec_edge(handed);
   item = env.send_frame(f, x.index);
   x.peer_snd_nxt += 40;
@@ -449,7 +459,32 @@ task automatic send_long_frame_round(toe_session x, toe_session y, int offset, o
   end
   send_feed_stop = 1;
   env.wait_cycles(1000);
+  x.rcv_nxt = seq + 40;
   send_check_answers(x, mark, triggers, names, seq + 40, 1, 800, tag);
+
+  // Received payload: the in-order segment good, the three others bad
+  good = 0;
+  bad  = 0;
+  while (env.own_rx.try_get(beat)) begin
+    for (int lane = 0; lane < 8; lane++) if (beat.keep[lane]) group.push_back(beat.data[8*lane+:8]);
+    if (!beat.last) continue;
+    if (beat.good) begin
+      good++;
+      if (group != in_order) send_fail($sformatf("%s: m_rx segment of %0d bytes differs from the in-order segment", tag,
+                                                 group.size()));
+    end else begin
+      bad++;
+    end
+    group.delete();
+  end
+  if (good != 1 || bad != 3)
+    send_fail($sformatf("%s: m_rx delivered %0d good and %0d bad segments, expected 1 and 3", tag, good, bad));
+
+  // Bring the model along
+  x.last_ack  = x.rcv_nxt;
+  x.ack_valid = 1;
+  x.owed.delete();
+  env.own_checks[x.index] = 0;
   placed = 1;
 endtask
 
