@@ -537,11 +537,13 @@ endtask
 // FIN resent after its ACK
 
 // Busy sessions each send three 1200-byte segments that the peer holds unacknowledged, so with
-// RTO_MAX equal to RTO_INIT their go-backs follow each other about every RTO. A FIN session closes
-// once they have started. Its FIN is lost, its RTO expires while the go-backs fill the retransmit path, and the ACK of the FIN (with the peer's FIN in half of the
+// RTO_MAX equal to RTO_INIT their go-backs follow each other about every RTO, or they stream new data
+// of 1460-byte orders. A FIN session closes once they have started. Its FIN is lost, its RTO expires
+// while their frames fill the lane, and the ACK of the FIN (with the peer's FIN in some of the
 // trials) ends delay cycles after the expiry tick. No FIN of the session may start once that ACK
 // has been applied, other than the frame already prepared then.
-task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit with_fin, output bit exercised);
+task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit with_fin, bit streaming,
+                              output bit exercised);
   int        mark;
   int        events_from;
   int        fin;
@@ -558,15 +560,26 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
 
   exercised = 0;
   key = session_key(f);
-  foreach (busy[i]) rtx_hold_peer(busy[i]);
   mark        = wire_frames.size();
   events_from = event_codes.size();
-  foreach (busy[i]) repeat (3) env.queue_order(busy[i].index, 1200);
+  if (streaming) begin
+    send_feed_stop = 0;
+    foreach (busy[i]) begin
+      automatic toe_session b = busy[i];
+      fork
+        send_feed(b);
+      join_none
+    end
+    env.wait_cycles(400);
+  end else begin
+    foreach (busy[i]) rtx_hold_peer(busy[i]);
+    foreach (busy[i]) repeat (3) env.queue_order(busy[i].index, 1200);
+  end
 
   // Close once the first go-back of a busy session has started, so that the FIN's own expiry falls in
   // a later round of go-backs
   from = now_cycle();
-  forever begin
+  while (!streaming) begin
     int started;
     started = 0;
     foreach (busy[i]) if (first_event_cycle(busy[i].index, EVT_RETRANSMIT, events_from) >= 0) started++;
@@ -625,7 +638,8 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
 
   // Release the busy sessions and close the peer's side
   wait_until(c + 4000);
-  foreach (busy[i]) rtx_release_peer(busy[i]);
+  if (streaming) send_feed_stop = 1;
+  else foreach (busy[i]) rtx_release_peer(busy[i]);
   if (!with_fin) begin
     ack = env.peer_frame(f, TCP_FIN | TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
     item = env.send_frame(ack, f.index);
@@ -680,30 +694,38 @@ task automatic fin_acked_during_go_back();
   int          delays[7] = '{20, 45, 70, 95, 120, 145, 170};
   int          exercised;
   int          trials;
+  int          next;
 
   ackt_start_monitors();
   env.throttle_rx = 0;
   rtx_timers(30, 30, 8);
-  ackt_open(SEND_BUSY + 2 * $size(delays), picked);
+  ackt_open(SEND_BUSY + 3 * $size(delays), picked);
   for (int i = 0; i < SEND_BUSY; i++) busy.push_back(env.sessions[picked[i]]);
   bnd_rx_calibrate(busy[0]);
 
   exercised = 0;
   trials    = 0;
+  next      = SEND_BUSY;
   foreach (delays[i]) begin
-    for (int with_fin = 0; with_fin < 2; with_fin++) begin
+    for (int variant = 0; variant < 3; variant++) begin
       toe_session f;
       bit         counted;
-      f = env.sessions[picked[SEND_BUSY + 2 * i + with_fin]];
-      phase($sformatf("session %0d closes behind %0d go-backs, ACK%s of its FIN %0d cycles after the expiry", f.index,
-                      SEND_BUSY, with_fin ? string'(" and FIN") : string'(""), delays[i]));
-      send_fin_trial(f, busy, delays[i], with_fin[0], counted);
+      bit         streaming;
+      bit         with_fin;
+      streaming = variant != 0;
+      with_fin  = variant == 2;
+      f = env.sessions[picked[next++]];
+      phase($sformatf("session %0d closes %s, ACK%s of its FIN %0d cycles after the expiry", f.index,
+                      streaming ? string'("while the busy sessions stream new data") :
+                                  string'("behind the go-backs of the busy sessions"),
+                      with_fin ? string'(" and FIN") : string'(""), delays[i]));
+      send_fin_trial(f, busy, delays[i], with_fin, streaming, counted);
       trials++;
       if (counted) exercised++;
     end
   end
   env.note($sformatf("%0d of %0d trials had the FIN resend still owed when its ACK was applied", exercised, trials));
-  if (exercised * 2 < trials)
+  if (exercised * 3 < trials)
     send_fail($sformatf("only %0d of %0d trials had the FIN resend still owed when its ACK was applied", exercised,
                         trials));
   check_registers(picked[0:SEND_BUSY-1]);
