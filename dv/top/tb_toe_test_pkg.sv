@@ -49,6 +49,7 @@ package tb_toe_test_pkg;
           if (!found) run_boundary_test(name, found);
           if (!found) run_ack_test(name, found);
           if (!found) run_hold_test(name, found);
+          if (!found) run_send_test(name, found);
           if (!found) env.error({"unknown test ", name});
         end
       endcase
@@ -862,5 +863,8 @@ package tb_toe_test_pkg;
 
     // Held-back send tests
     `include "tb_toe_hold_tests.svh"
+
+    // Send port tests
+    `include "tb_toe_send_tests.svh"
   endclass
 endpackage
