@@ -13,13 +13,13 @@ module yl_rtx_timers
     input  logic                          tick_i,
     input  global_cfg_t                   cfg_i,
     input  cmd_t                          cmd_i,
-    input  tmr_status_t                   status_i       [NumSessions],
+    input  tmr_status_t                   status_i               [NumSessions],
     input  ack_note_t                     ack_note_i,
     input  tx_note_t                      tx_note_i,
-    input  logic        [     IndexW-1:0] head_i         [NumSessions],
-    input  logic        [     IndexW-1:0] sent_i         [NumSessions],
+    input  logic        [     IndexW-1:0] head_i                 [NumSessions],
+    input  logic        [     IndexW-1:0] sent_i                 [NumSessions],
     input  logic        [NumSessions-1:0] unsent_valid_i,
-    input  len_t                          unsent_len_i   [NumSessions],
+    input  len_t                          unsent_len_i           [NumSessions],
     input  logic        [NumSessions-1:0] wnd_refused_i,
     output logic                          walk_fetch_o,
     output session_t                      walk_session_o,
@@ -28,6 +28,8 @@ module yl_rtx_timers
     output logic                          rtx_req_valid_o,
     output tx_desc_t                      rtx_req_o,
     input  logic                          rtx_req_pop_i,
+    input  logic                          rtx_withdrawn_i,
+    input  session_t                      rtx_withdrawn_session_i,
     output logic        [NumSessions-1:0] rtx_busy_o,
     output logic        [NumSessions-1:0] reclaim_hold_o,
     output tmr_evt_t                      tmr_evt_o,
@@ -87,6 +89,7 @@ module yl_rtx_timers
   logic     [NumSessions-1:0] dup_hit;
   logic     [NumSessions-1:0] wait_hit;
   logic     [NumSessions-1:0] note_hit;
+  logic     [NumSessions-1:0] done_hit;
   logic     [NumSessions-1:0] expire;
   logic     [NumSessions-1:0] start;
 
@@ -149,6 +152,7 @@ module yl_rtx_timers
                     (ack_note_i.session == session_t'(s));
       note_hit[s] = tx_note_i.valid && (tx_note_i.cls == CLS_RTX) &&
                     (tx_note_i.session == session_t'(s));
+      done_hit[s] = note_hit[s] || (rtx_withdrawn_i && (rtx_withdrawn_session_i == session_t'(s)));
       expire[s] = run_q[s] && tick_i && (count_q[s] <= time_t'(1));
     end
   end
@@ -353,7 +357,7 @@ module yl_rtx_timers
         fast_pend_q[s] <= ((fast_pend_q[s] && !walk_start[s]) || dup_hit[s]) && synced;
         if ((walk_q == WalkOffer) && rtx_req_pop_i && (walk_session_q == session_t'(s))) begin
           on_wire_q[s] <= 1'b1;
-        end else if (note_hit[s]) begin
+        end else if (done_hit[s]) begin
           on_wire_q[s] <= 1'b0;
         end
       end
@@ -566,7 +570,7 @@ module yl_rtx_timers
   `YL_ASSERT(a_pop_offered, rtx_req_pop_i |-> rtx_req_valid_o, clk_i, rst_ni)
   `YL_ASSERT(
       a_one_on_wire,
-      (rtx_req_pop_i && rtx_req_valid_o) |-> (!on_wire_q[walk_session_q] || note_hit[walk_session_q]),
+      (rtx_req_pop_i && rtx_req_valid_o) |-> (!on_wire_q[walk_session_q] || done_hit[walk_session_q]),
       clk_i, rst_ni)
   `YL_ASSERT_KNOWN(a_out_known, {rtx_req_valid_o, rtx_busy_o, tmr_evt_o.valid, evt_o.valid}, clk_i,
                    rst_ni)

@@ -157,6 +157,8 @@ module yl_toe
   logic         rtx_req_valid;
   tx_desc_t     rtx_req;
   logic         rtx_req_pop;
+  logic         rtx_withdrawn;
+  session_t     rtx_withdrawn_session;
   logic [NumSessions-1:0] rtx_busy;
   tmr_evt_t     tmr_evt;
   evt_t         rtx_evt;
@@ -329,6 +331,8 @@ module yl_toe
     .rtx_req_valid_o     (rtx_req_valid),
     .rtx_req_o           (rtx_req),
     .rtx_req_pop_i       (rtx_req_pop),
+    .rtx_withdrawn_i     (rtx_withdrawn),
+    .rtx_withdrawn_session_i(rtx_withdrawn_session),
     .rtx_busy_o          (rtx_busy),
     .tmr_evt_o           (tmr_evt),
     .evt_o               (rtx_evt)
@@ -355,6 +359,8 @@ module yl_toe
     .rtx_req_valid_i(rtx_req_valid),
     .rtx_req_i      (rtx_req),
     .rtx_req_pop_o  (rtx_req_pop),
+    .rtx_withdrawn_o(rtx_withdrawn),
+    .rtx_withdrawn_session_o(rtx_withdrawn_session),
     .hdr_valid_i    (hdr_valid),
     .spec_i         (spec_sched),
     .prep_valid_o   (prep_valid),

@@ -14,18 +14,20 @@ module yl_tx_sched
     input  global_cfg_t                     cfg_i,
     input  cmd_t                            cmd_i,
     input  kill_t                           kill_i,
-    input  sched_status_t                   status_i       [NumSessions],
-    input  seq_t                            iss_i          [NumSessions],
+    input  sched_status_t                   status_i               [NumSessions],
+    input  seq_t                            iss_i                  [NumSessions],
     input  logic          [NumSessions-1:0] data_req_i,
     input  logic          [NumSessions-1:0] ctl_req_i,
-    input  ctl_kind_e                       ctl_kind_i     [NumSessions],
+    input  ctl_kind_e                       ctl_kind_i             [NumSessions],
     input  logic          [NumSessions-1:0] rst_answer_i,
-    input  seq_t                            rst_seq_i      [NumSessions],
-    input  len_t                            unsent_len_i   [NumSessions],
-    input  csum_t                           unsent_sum_i   [NumSessions],
+    input  seq_t                            rst_seq_i              [NumSessions],
+    input  len_t                            unsent_len_i           [NumSessions],
+    input  csum_t                           unsent_sum_i           [NumSessions],
     input  logic                            rtx_req_valid_i,
     input  tx_desc_t                        rtx_req_i,
     output logic                            rtx_req_pop_o,
+    output logic                            rtx_withdrawn_o,
+    output session_t                        rtx_withdrawn_session_o,
     input  logic          [NumSessions-1:0] hdr_valid_i,
     input  spec_sched_t                     spec_i,
     output logic                            prep_valid_o,
@@ -509,14 +511,32 @@ module yl_tx_sched
   logic      ctl_req_now;
   ctl_kind_e ctl_kind_now;
   logic      withdraw_q;
+  seq_t      sel_una_q;
+  seq_t      sel_end_q;
+  logic      rtx_covered;
 
   assign pending      = sel_q.valid || prep_valid_q || slot_full_q;
   assign ctl_req_now  = ctl_req_q[sel_q.session];
   assign ctl_kind_now = ctl_kind_q[sel_q.session];
   assign recheck_kind = sel_q.kind == CTL_SYN || sel_q.kind == CTL_FIN || sel_q.kind == CTL_PROBE;
 
-  // Withdraw a control frame no longer owed, data the window no longer takes, and every frame
-  // whose session has started its speculative frame since the decision
+  // Register snd_una and the end of the resend, so the compare runs between flops. Both belong
+  // to the decided frame from the second cycle after its decision.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_una_q <= '0;
+      sel_end_q <= '0;
+    end else begin
+      sel_una_q <= sel_snd_una;
+      sel_end_q <= sel_q.rtx_desc.seq + seq_t'(sel_q.rtx_desc.len);
+    end
+  end
+
+  assign rtx_covered = sel_q.cls == CLS_RTX && !sel_q.valid && $signed(sel_una_q - sel_end_q) >= 0;
+
+  // Withdraw a control frame no longer owed, data the window no longer takes, a resend that an
+  // ACK covers wholly, and every frame whose session has started its speculative frame since
+  // the decision
   always_comb begin
     stale = 1'b0;
     if (sel_q.cls == CLS_CTRL && recheck_kind) begin
@@ -524,6 +544,9 @@ module yl_tx_sched
     end
     if (sel_q.cls == CLS_DATA) begin
       stale = !data_req_q[sel_q.session];
+    end
+    if (rtx_covered) begin
+      stale = 1'b1;
     end
     if (spec_flight_q && spec_flight_session_q == sel_q.session) begin
       stale = 1'b1;
@@ -541,6 +564,23 @@ module yl_tx_sched
   end
 
   assign prep_withdraw_o = withdraw_q;
+
+  // Report a withdrawn resend to yl_rtx, which then treats it as noted
+  logic     rtx_withdrawn_q;
+  session_t rtx_withdrawn_session_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rtx_withdrawn_q         <= 1'b0;
+      rtx_withdrawn_session_q <= '0;
+    end else begin
+      rtx_withdrawn_q         <= slot_drop && held_desc_q.cls == CLS_RTX;
+      rtx_withdrawn_session_q <= held_desc_q.session;
+    end
+  end
+
+  assign rtx_withdrawn_o         = rtx_withdrawn_q;
+  assign rtx_withdrawn_session_o = rtx_withdrawn_session_q;
 
   // Killed sessions whose kill RST has started since their last OPEN
   logic     [NumSessions-1:0] rst_started_q;
@@ -593,8 +633,12 @@ module yl_tx_sched
                             held_desc_q.kind == CTL_ACK),
              clk_i, rst_ni)
 
-  // Arms are refused while a retransmission is pending, and a retransmission is never rechecked
-  `YL_ASSERT(a_rtx_kept, slot_drop |-> held_desc_q.cls != CLS_RTX, clk_i, rst_ni)
+  // Arms are refused while a retransmission is pending, so a resend leaves the slot without a
+  // start only when an ACK covers it
+  `YL_ASSERT(a_rtx_stale_covered, pending && stale && sel_q.cls == CLS_RTX |-> rtx_covered, clk_i,
+             rst_ni)
+  `YL_ASSERT(a_rtx_drop_withdrawn, slot_drop && held_desc_q.cls == CLS_RTX |-> withdraw_q, clk_i,
+             rst_ni)
   `YL_ASSERT(a_withdraw_pending, withdraw_q |-> pending, clk_i, rst_ni)
   `YL_ASSERT(a_syn_iss,
              tx_start_q && !tx_start_spec_q && held_desc_q.cls == CLS_CTRL &&
@@ -612,7 +656,8 @@ module yl_tx_sched
   `YL_ASSERT_NEVER(a_silent_after_rst, tx_start_q && rst_started_q[start_session], clk_i, rst_ni)
 
   `YL_ASSERT_KNOWN(a_out_known,
-                   {prep_valid_o, tx_start_o, tx_start_spec_o, rtx_req_pop_o, tx_note_o.valid},
+                   {prep_valid_o, tx_start_o, tx_start_spec_o, rtx_req_pop_o, rtx_withdrawn_o,
+                    tx_note_o.valid},
                    clk_i, rst_ni)
 
 endmodule

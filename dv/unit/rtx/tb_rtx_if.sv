@@ -9,7 +9,7 @@ interface tb_rtx_if (
   logic                            tick;
   global_cfg_t                     cfg;
   cmd_t                            cmd;
-  sess_status_t                    status             [NUM_SESSIONS];
+  sess_status_t                    status                [NUM_SESSIONS];
   logic                            ing_valid;
   ing_wr_t                         ing;
   logic                            ing_ready;
@@ -25,20 +25,22 @@ interface tb_rtx_if (
   logic         [ LINE_DATA_W-1:0] bank_rd_data;
   cap_wr_t                         cap_wr;
   logic         [NUM_SESSIONS-1:0] unsent_valid;
-  len_t                            unsent_len         [NUM_SESSIONS];
-  csum_t                           unsent_sum         [NUM_SESSIONS];
-  logic         [      FREE_W-1:0] bank_free          [NUM_SESSIONS];
-  logic         [      RECORD_W:0] rec_free           [NUM_SESSIONS];
+  len_t                            unsent_len            [NUM_SESSIONS];
+  csum_t                           unsent_sum            [NUM_SESSIONS];
+  logic         [      FREE_W-1:0] bank_free             [NUM_SESSIONS];
+  logic         [      RECORD_W:0] rec_free              [NUM_SESSIONS];
   logic                            rtx_req_valid;
   tx_desc_t                        rtx_req;
   logic                            rtx_req_pop;
+  logic                            rtx_withdrawn;
+  session_t                        rtx_withdrawn_session;
   logic         [NUM_SESSIONS-1:0] rtx_busy;
   tmr_evt_t                        tmr_evt;
   evt_t                            evt;
 
   // The records' and timers' views of the session state
-  rec_status_t                     rec_status         [NUM_SESSIONS];
-  tmr_status_t                     tmr_status         [NUM_SESSIONS];
+  rec_status_t                     rec_status            [NUM_SESSIONS];
+  tmr_status_t                     tmr_status            [NUM_SESSIONS];
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_views
     assign rec_status[s] = rec_status_view(status[s]);

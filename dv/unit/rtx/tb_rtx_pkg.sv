@@ -265,6 +265,7 @@ package tb_rtx_pkg;
     int unsigned      rtx_line;
     int unsigned      rtx_lines;
     bit               rtx_note_due;
+    bit               rtx_withdraw_due;
     int               rtx_wait;
     tx_desc_t         rtx_log             [           $];
     longint           rtx_frames;
@@ -324,6 +325,7 @@ package tb_rtx_pkg;
       rtx_note_hold = 0;
       rtx_session = -1;
       rtx_note_due = 0;
+      rtx_withdraw_due = 0;
       rtx_wait = 0;
       rtx_frames = 0;
       tmr_events = 0;
@@ -391,6 +393,8 @@ package tb_rtx_pkg;
       vif.bank_rd = '0;
       vif.cap_wr = '0;
       vif.rtx_req_pop = 1'b0;
+      vif.rtx_withdrawn = 1'b0;
+      vif.rtx_withdrawn_session = '0;
     endfunction
 
     function void drive_status();
@@ -682,6 +686,17 @@ package tb_rtx_pkg;
     // Scheduler side of the retransmit port: pop offers, read the segment, note it
     function void drive_rtx();
       vif.rtx_req_pop = 1'b0;
+
+      // The scheduler withdraws the resend in its prep slot instead of sending it
+      if (rtx_withdraw_due) begin
+        if (rtx_session < 0) fail("withdrawal without a resend out");
+        vif.rtx_withdrawn = 1'b1;
+        vif.rtx_withdrawn_session = session_t'(rtx_session);
+        rtx_withdraw_due = 0;
+        rtx_note_due = 0;
+        guard_until[rtx_session] = now + 2;
+        rtx_session = -1;
+      end
       if (rtx_note_due && !rtx_note_hold) begin
         if (rtx_wait > 0) begin
           rtx_wait--;
@@ -2161,8 +2176,97 @@ package tb_rtx_pkg;
       ack_all_and_settle();
     endtask
 
+    // A resend withdrawn under an ACK counts as sent for the busy bit, the hold and the walk
+    task automatic test_goback_withdrawn();
+      int s;
+      longint at_tick;
+      longint start;
+      seq_t third;
+      seq_t fourth;
+      timers_on = 1;
+      tick_period = 0;
+
+      // A go-back of two records whose first resend is withdrawn after an ACK of both
+      s = 11;
+      ing_job_session = '{s, s};
+      ing_job_len = '{300, 400};
+      drain();
+      rtx_hold = 1;
+      rtx_note_hold = 1;
+      tick_period = 10;
+      wait_tmr(s, TMR_RTO, 1000, at_tick);
+      tick_period = 0;
+      rtx_log.delete();
+      while (!vif.rtx_req_valid) cycle();
+      rtx_hold = 0;
+      while (rtx_session != s) cycle();
+      rtx_hold = 1;
+      ack_to(s, model.nxt[s]);
+      run_for(80);
+      if (vif.rec_free[s] != (RECORD_W + 1)'(NUM_RECORDS - 2)) begin
+        fail("a record was reclaimed while its resend waited");
+      end
+      if (!vif.rtx_busy[s] || vif.rtx_req_valid) begin
+        fail("the go-back did not end at the ACK with its resend still out");
+      end
+      rtx_withdraw_due = 1;
+      cycle();
+      start = now;
+      while (vif.rtx_busy[s] || vif.rec_free[s] != (RECORD_W + 1)'(NUM_RECORDS)) begin
+        cycle();
+        if (now - start > 100) begin
+          fail($sformatf("withdrawn resend left rtx_busy %0d and %0d records", vif.rtx_busy[s],
+                         vif.rec_free[s]));
+        end
+      end
+      $display("[%0t] withdrawn resend: rtx_busy low and both records reclaimed after %0d cycles",
+               $time, now - start);
+      check_settled(s);
+      rtx_note_hold = 0;
+      rtx_hold = 0;
+      run_for(20);
+      if (rtx_log.size() != 1) fail("a record was resent after the withdrawal");
+
+      // A go-back of four records goes on after a withdrawal, past the records the ACK covers
+      s = 12;
+      ing_job_session = '{s, s, s, s};
+      ing_job_len = '{200, 300, 400, 500};
+      drain();
+      rtx_hold = 1;
+      rtx_note_hold = 1;
+      tick_period = 10;
+      wait_tmr(s, TMR_RTO, 1000, at_tick);
+      tick_period = 0;
+      rtx_log.delete();
+      while (!vif.rtx_req_valid) cycle();
+      rtx_hold = 0;
+      while (rtx_session != s) cycle();
+      rtx_hold = 1;
+      third = model.recs[s][2].seq;
+      fourth = model.recs[s][3].seq;
+      ack_to(s, model.recs[s][1].end_seq());
+      run_for(40);
+      if (!room_from(s, 0)) fail("a record was reclaimed while its resend waited");
+      rtx_withdraw_due = 1;
+      cycle();
+      wait_room(s, 2, 100, "withdrawn resend of a go-back");
+      if (!vif.rtx_busy[s]) fail("the go-back ended with two records to go");
+      rtx_note_hold = 0;
+      rtx_hold = 0;
+      wait_rtx_idle(s, 1000);
+      if (rtx_log.size() != 3 || rtx_log[1].seq != third || rtx_log[2].seq != fourth) begin
+        fail("the go-back did not resend the third and fourth records after the withdrawal");
+      end
+      $display("[%0t] go-back resent records 3 and 4 after the withdrawn first", $time);
+      cycle();
+      ack_to(s, model.nxt[s]);
+      drain();
+      ack_all_and_settle();
+    endtask
+
     task automatic run();
-      if (test == "timers" || test == "timers_random" || test == "spec" || test == "goback_room")
+      if (test == "timers" || test == "timers_random" || test == "spec" || test == "goback_room" ||
+          test == "goback_withdrawn")
       begin
         vif.cfg = '0;
         vif.cfg.rto_init = (test == "timers_random") ? 16'd20 : 16'd3;
@@ -2185,6 +2289,7 @@ package tb_rtx_pkg;
         "timers":      test_timers();
         "spec":        test_spec();
         "goback_room": test_goback_room();
+        "goback_withdrawn": test_goback_withdrawn();
         "timers_random": begin
           timers_on = 1;
           for (int s = 0; s < NUM_SESSIONS; s++) begin

@@ -30,39 +30,41 @@ module tb_tx;
   yl_tx_sched #(
       .NumSessions(NUM_SESSIONS)
   ) u_tx_sched (
-      .clk_i          (clk),
-      .rst_ni         (vif.rst_n),
-      .tick_i         (1'b0),
-      .cfg_i          (vif.cfg),
-      .cmd_i          (vif.cmd),
-      .kill_i         ('0),
-      .status_i       (sched_status),
-      .iss_i          (iss),
-      .data_req_i     (vif.data_req),
-      .ctl_req_i      (vif.ctl_req),
-      .ctl_kind_i     (vif.ctl_kind),
-      .rst_answer_i   (vif.rst_answer),
-      .rst_seq_i      (vif.rst_seq),
-      .unsent_len_i   (vif.unsent_len),
-      .unsent_sum_i   (vif.unsent_sum),
-      .rtx_req_valid_i(vif.rtx_req_valid),
-      .rtx_req_i      (vif.rtx_req),
-      .rtx_req_pop_o  (vif.rtx_req_pop),
-      .hdr_valid_i    (vif.hdr_valid),
-      .spec_i         (vif.spec_sched),
-      .prep_valid_o   (vif.prep_valid),
-      .prep_desc_o    (vif.prep_desc),
-      .prep_withdraw_o(prep_withdraw),
-      .prep_ready_i   (vif.prep_ready),
-      .prep_done_i    (vif.prep_done),
-      .frame_ack_i    (vif.frame_ack),
-      .start_ok_next_i(vif.start_ok_next),
-      .tx_end_i       (vif.tx_end),
-      .tx_start_o     (vif.tx_start),
-      .tx_start_spec_o(vif.tx_start_spec),
-      .tx_note_o      (vif.tx_note),
-      .tx_take_o      (),
-      .in_flight_o    (vif.in_flight)
+      .clk_i                  (clk),
+      .rst_ni                 (vif.rst_n),
+      .tick_i                 (1'b0),
+      .cfg_i                  (vif.cfg),
+      .cmd_i                  (vif.cmd),
+      .kill_i                 ('0),
+      .status_i               (sched_status),
+      .iss_i                  (iss),
+      .data_req_i             (vif.data_req),
+      .ctl_req_i              (vif.ctl_req),
+      .ctl_kind_i             (vif.ctl_kind),
+      .rst_answer_i           (vif.rst_answer),
+      .rst_seq_i              (vif.rst_seq),
+      .unsent_len_i           (vif.unsent_len),
+      .unsent_sum_i           (vif.unsent_sum),
+      .rtx_req_valid_i        (vif.rtx_req_valid),
+      .rtx_req_i              (vif.rtx_req),
+      .rtx_req_pop_o          (vif.rtx_req_pop),
+      .rtx_withdrawn_o        (vif.rtx_withdrawn),
+      .rtx_withdrawn_session_o(vif.rtx_withdrawn_session),
+      .hdr_valid_i            (vif.hdr_valid),
+      .spec_i                 (vif.spec_sched),
+      .prep_valid_o           (vif.prep_valid),
+      .prep_desc_o            (vif.prep_desc),
+      .prep_withdraw_o        (prep_withdraw),
+      .prep_ready_i           (vif.prep_ready),
+      .prep_done_i            (vif.prep_done),
+      .frame_ack_i            (vif.frame_ack),
+      .start_ok_next_i        (vif.start_ok_next),
+      .tx_end_i               (vif.tx_end),
+      .tx_start_o             (vif.tx_start),
+      .tx_start_spec_o        (vif.tx_start_spec),
+      .tx_note_o              (vif.tx_note),
+      .tx_take_o              (),
+      .in_flight_o            (vif.in_flight)
   );
 
   // MAC in the loop, or its model when +mac=0
@@ -220,6 +222,15 @@ module tb_tx;
         tc.sessions  = 4;
         tc.frames    = 150;
         tc.open_late = 1;
+      end
+      "rtx_covered": begin
+        tc.sessions = 4;
+        tc.frames   = 600;
+        tc.p_commit = 300;
+        tc.p_rtx    = 150;
+        tc.p_ack    = 100;
+        tc.p_cover  = 10;
+        tc.wrap     = 1;
       end
       "reset": begin
         tc.sessions  = 8;

@@ -9,20 +9,22 @@ interface tb_tx_if (
 
   // Configuration and session state
   global_cfg_t                     cfg;
-  sess_cfg_t                       sess_cfg            [NUM_SESSIONS];
+  sess_cfg_t                       sess_cfg              [NUM_SESSIONS];
   cmd_t                            cmd;
-  sess_status_t                    status              [NUM_SESSIONS];
+  sess_status_t                    status                [NUM_SESSIONS];
   logic         [NUM_SESSIONS-1:0] data_req;
   logic         [NUM_SESSIONS-1:0] ctl_req;
-  ctl_kind_e                       ctl_kind            [NUM_SESSIONS];
+  ctl_kind_e                       ctl_kind              [NUM_SESSIONS];
   logic         [NUM_SESSIONS-1:0] rst_answer;
-  seq_t                            rst_seq             [NUM_SESSIONS];
+  seq_t                            rst_seq               [NUM_SESSIONS];
   logic         [NUM_SESSIONS-1:0] unsent_valid;
-  len_t                            unsent_len          [NUM_SESSIONS];
-  csum_t                           unsent_sum          [NUM_SESSIONS];
+  len_t                            unsent_len            [NUM_SESSIONS];
+  csum_t                           unsent_sum            [NUM_SESSIONS];
   logic                            rtx_req_valid;
   tx_desc_t                        rtx_req;
   logic                            rtx_req_pop;
+  logic                            rtx_withdrawn;
+  session_t                        rtx_withdrawn_session;
 
   // Scheduler to builder
   logic         [NUM_SESSIONS-1:0] hdr_valid;

@@ -44,6 +44,7 @@ package tb_tx_pkg;
     csum_t        sum;
     byte unsigned data    [];
     int           busy;
+    int           covered_at = -1;
   endclass
 
   // Transaction-level model of one session
@@ -95,6 +96,7 @@ package tb_tx_pkg;
     int    p_strat = 20;
     int    p_vlan = 500;
     int    p_reopen = 0;
+    int    p_cover = 0;
     int    min_len = 1;
     int    max_len = 1460;
     bit    back_to_back = 0;
@@ -179,6 +181,8 @@ package tb_tx_pkg;
     int              early_flight     [         NS];
     int              open_lat_min;
     int              open_lat_max;
+    int              withdrawn_rtx;
+    int              covered_sent;
 
     function new(virtual tb_tx_if vif, test_cfg tc);
       this.vif = vif;
@@ -334,6 +338,10 @@ package tb_tx_pkg;
         sm[s].snd_una = seg.seq + seg.len;
       end
 
+      // Cover a resend that waits in the prep slot with an ACK of its session
+      if (tc.p_cover > 0 && expq.size() > 0 && expq[0].desc.cls == CLS_RTX && chance(tc.p_cover))
+        ack_past(expq[0].seg);
+
       // Move the receive side
       s = $urandom_range(tc.sessions - 1, 0);
       if (chance(tc.p_rcv) && !(tc.csum_zero && s == 0)) begin
@@ -355,6 +363,18 @@ package tb_tx_pkg;
           open_session(c);
         end
       end
+    endfunction
+
+    // ACK every sent segment of the session up to the end of this one
+    function void ack_past(segment seg);
+      session_model m = sm[seg.session];
+      if (seg.covered_at >= 0) return;
+      m.snd_una = seg.seq + seg.len;
+      while (m.sent.size() > 0 && int'(m.snd_una - (m.sent[0].seq + m.sent[0].len)) >= 0) begin
+        segment done = m.sent.pop_front();
+        done.covered_at = cycle + 1;
+      end
+      if (seg.covered_at < 0) fail("covered resend was not among the sent segments");
     endfunction
 
     function bit in_rtxq(int s);
@@ -467,6 +487,7 @@ package tb_tx_pkg;
 
     // Check and account for the outputs of this cycle
     function void sample ();
+      if (vif.rtx_withdrawn) withdrawn(vif.rtx_withdrawn_session);
       check_spec_idle();
       check_in_flight();
       check_templates();
@@ -487,6 +508,25 @@ package tb_tx_pkg;
       mac_sample();
       if (vif.use_mac) lane_sample();
       if (vif.tx_note.valid) note(vif.tx_note);
+    endfunction
+
+    // A withdrawn resend must be the covered one in the prep slot, and its session is free again
+    function void withdrawn(session_t s);
+      exp_frame     e;
+      session_model m;
+      if (expq.size() == 0) fail("resend withdrawn with nothing in the prep slot");
+      e = expq[0];
+      if (e.desc.cls != CLS_RTX || e.desc.session != s)
+        fail($sformatf("withdrawal of session %0d reported for another frame", s));
+      if (e.seg.covered_at < 0 || e.seg.covered_at >= cycle)
+        fail("resend withdrawn that no ACK covers");
+      void'(expq.pop_front());
+      e.seg.busy--;
+      m = sm[s];
+      m.outstanding = 0;
+      m.clear_cycle = cycle - 2;
+      prep_wait = 0;
+      withdrawn_rtx++;
     endfunction
 
     // Template build time from the OPEN pulse, and no template for a session not opened since reset
@@ -629,6 +669,7 @@ package tb_tx_pkg;
       m = sm[s];
       if (!m.open || !vif.hdr_valid[s]) fail("descriptor for a session without a template");
       if (m.outstanding || cycle < m.clear_cycle + 2) fail("session granted while in flight");
+      if (expq.size() != 0) fail("descriptor accepted while the prep slot holds a frame");
       e.desc = d;
       e.cfg = m.cfg;
       e.gcfg = gcfg;
@@ -726,6 +767,14 @@ package tb_tx_pkg;
           end
         end
         commit_cycle[on_wire.desc.session] = -1;
+
+        // A resend may start only up to two cycles after the ACK that covers it
+        if (on_wire.desc.cls == CLS_RTX && on_wire.seg.covered_at >= 0) begin
+          if (cycle > on_wire.seg.covered_at + 2)
+            fail($sformatf("resend started %0d cycles after an ACK covered it",
+                           cycle - on_wire.seg.covered_at));
+          covered_sent++;
+        end
         mac_busy    = 1;
         mac_collect = 1;
         mac_start   = cycle;
@@ -1041,6 +1090,11 @@ package tb_tx_pkg;
       $display("bank refusals %0d, reopens %0d, zero checksums tcp %0d ip %0d", refusals,
                reopen_count, zero_tcp, zero_ip);
       $display("SYN_SENT RST answers checked on the lane %0d", answers);
+      if (tc.p_cover > 0) begin
+        $display("covered resends withdrawn %0d, started within two cycles of their ACK %0d",
+                 withdrawn_rtx, covered_sent);
+        if (withdrawn_rtx == 0) fail("no covered resend withdrawn");
+      end
       if (tc.csum_zero && (zero_tcp == 0 || zero_ip == 0)) fail("zero checksum case not reached");
       if (tc.p_refuse > 0 && refusals == 0) fail("no bank refusal reached");
       if (reopen_knob > 0 && reopen_count == 0) fail("no reopen reached");

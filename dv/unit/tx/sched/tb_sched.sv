@@ -66,6 +66,8 @@ module tb_sched;
   seq_t                          sess_iss     [Sessions];
   logic                          prep_withdraw;
   tx_take_t                      take;
+  logic                          rtx_withdrawn;
+  session_t                      rtx_withdrawn_session;
 
   for (genvar s = 0; s < Sessions; s++) begin : g_sess
     assign mss[s]          = 16'd1460;
@@ -94,6 +96,8 @@ module tb_sched;
       .rtx_req_valid_i(rtx_req_valid),
       .rtx_req_i      (rtx_req),
       .rtx_req_pop_o  (rtx_req_pop),
+      .rtx_withdrawn_o(rtx_withdrawn),
+      .rtx_withdrawn_session_o(rtx_withdrawn_session),
       .hdr_valid_i    ('1),
       .spec_i         (spec),
       .prep_valid_o   (prep_valid),
@@ -255,6 +259,9 @@ module tb_sched;
         note_at.push_back(cycle);
       end
       if (rtx_req_pop) pop_at.push_back(cycle);
+
+      // No resend here is ever covered by snd_una, so none may be withdrawn
+      if (rtx_withdrawn) fail($sformatf("resend of session %0d withdrawn", rtx_withdrawn_session));
       if (take.valid) begin
         takes.push_back(take);
         take_at.push_back(cycle);
