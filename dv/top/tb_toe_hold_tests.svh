@@ -5,6 +5,7 @@ task automatic run_hold_test(string name, output bit found);
   case (name)
     "pure_ack_around_commit":       pure_ack_around_commit();
     "window_closed_in_reservation": window_closed_in_reservation();
+    "covered_resend_in_reservation": covered_resend_in_reservation();
     default: found = 0;
   endcase
 endtask
@@ -46,9 +47,22 @@ endfunction
 localparam int HOLD_ACK_DATA = 85;
 localparam int HOLD_ACK_TEMPLATE = 60;
 
+// Where the first pure ACK of a case left
+localparam int HOLD_BRANCH_NONE = 0;
+localparam int HOLD_BRANCH_AHEAD = 1;
+localparam int HOLD_BRANCH_AFTER = 2;
+
+function string hold_branch_name(int branch);
+  case (branch)
+    HOLD_BRANCH_AHEAD: return "pure ACK ahead of the speculative frame";
+    HOLD_BRANCH_AFTER: return "pure ACK after the commit point";
+    default:           return "no pure ACK, the speculative frame acknowledges";
+  endcase
+endfunction
+
 // One case: the peer's in-order segment ends in cycle c, ARM in c + a, BIND in c + a + 1, COMMIT in
 // c + k. A BIND that would meet the COMMIT goes in the cycle after it.
-task automatic hold_ack_trial(toe_session s, int a, int k, int latency, output bit failed);
+task automatic hold_ack_trial(toe_session s, int a, int k, int latency, output bit failed, output int branch);
   yl_strat_request arm;
   yl_strat_request binding;
   yl_strat_request commit;
@@ -68,6 +82,8 @@ task automatic hold_ack_trial(toe_session s, int a, int k, int latency, output b
   int              spec_index;
   int              between;
   int              acked_by;
+  int              first_ack;
+  int unsigned     longest;
   int unsigned     errors_before;
   bit [31:0]       pre;
   bit [31:0]       rcv_after;
@@ -75,9 +91,11 @@ task automatic hold_ack_trial(toe_session s, int a, int k, int latency, output b
   bit [31:0]       window;
 
   failed        = 0;
+  branch        = HOLD_BRANCH_NONE;
   errors_before = env.error_count;
   mark          = wire_frames.size();
   key           = session_key(s);
+  longest       = env.longest_frame();
   pre           = s.snd_nxt;
   peer_rcv      = s.peer_rcv_nxt;
   window        = hold_peer_window(s);
@@ -150,8 +168,9 @@ task automatic hold_ack_trial(toe_session s, int a, int k, int latency, output b
   end
 
   // Walk the session's frames as the peer takes them (RFC 9293, section 3.10.7.4)
-  acked_by = -1;
-  seen     = "";
+  acked_by  = -1;
+  first_ack = -1;
+  seen      = "";
   for (int i = mark; i < wire_frames.size(); i++) begin
     bit [31:0] want;
     bit        acceptable;
@@ -177,6 +196,7 @@ task automatic hold_ack_trial(toe_session s, int a, int k, int latency, output b
         env.error($sformatf("%s: pure ACK with /S/ in cycle %0d %s carries sequence %08x, expected snd_nxt %08x (speculative /S/ %0d, commit point %0d)",
                             tag, wire_starts[i], when, f.seq, want, spec_start, spec_point));
       acceptable = (window == 0) ? f.seq == peer_rcv : seq_not_after(peer_rcv, f.seq) && seq_before(f.seq, peer_rcv + window);
+      if (first_ack < 0) first_ack = i;
     end
     if (!acceptable) begin
       env.error($sformatf("%s: the peer drops %s with /S/ in cycle %0d, its rcv_nxt being %08x", tag, f.describe(),
@@ -188,9 +208,25 @@ task automatic hold_ack_trial(toe_session s, int a, int k, int latency, output b
   if (acked_by < 0)
     env.error($sformatf("%s: no frame the peer accepts acknowledges the %0d bytes up to %08x, frames seen:%s", tag,
                         HOLD_ACK_DATA, rcv_after, seen));
+
+  // A pure ACK granted before the COMMIT goes first, and the armed frame follows within the busy-port bound
+  if (first_ack < 0) begin
+    branch = HOLD_BRANCH_NONE;
+  end else if (wire_starts[first_ack] < spec_start) begin
+    branch = HOLD_BRANCH_AHEAD;
+    if (wire_frames[first_ack].seq != pre)
+      env.error($sformatf("%s: pure ACK ahead of the speculative frame with /S/ in %0d carries %08x, expected %08x",
+                          tag, wire_starts[first_ack], wire_frames[first_ack].seq, pre));
+    if (spec_start > ready + longest + 3)
+      env.error($sformatf("%s: speculative /S/ in cycle %0d behind the pure ACK of cycle %0d, limit max(COMMIT, ARM + 3) = %0d plus %0d words + 3",
+                          tag, spec_start, wire_starts[first_ack], ready, longest));
+  end else begin
+    branch = HOLD_BRANCH_AFTER;
+  end
   failed = env.error_count != errors_before;
-  env.note($sformatf("  %s: %0s, frames:%s", tag, failed ? "FAILED" : "ok", seen));
+  env.note($sformatf("  %s: %0s, %0s, frames:%s", tag, failed ? "FAILED" : "ok", hold_branch_name(branch), seen));
 endtask
+
 
 // Used field of template 0
 function int unsigned hold_field();
@@ -208,6 +244,9 @@ task automatic pure_ack_around_commit();
   int          cases[$];
   int          failures[$];
   int          total;
+  int          ran[3];
+  int          failed_in[3];
+  int          late[8] = '{15, 16, 17, 18, 20, 22, 25, 30};
 
   rtx_start_monitors();
   env.globals.resv_limit = 0;
@@ -231,7 +270,8 @@ task automatic pure_ack_around_commit();
   if (latency < 8) env.error($sformatf("receive latency %0d too short to place an ARM in c - 4", latency));
   env.wait_quiet();
 
-  // The case of the report first, then every pair, the ARM from c - 4 to c + 6 and the COMMIT from c + 4 to c + 10
+  // The case of the report first, then every pair, the ARM from c - 4 to c + 6 and the COMMIT from c + 4 to c + 10,
+  // then early ARMs with the COMMIT 15 to 30 cycles after c, after the pure ACK has been granted
   cases.push_back(0);
   cases.push_back(7);
   for (int a = -4; a <= 6; a++)
@@ -240,21 +280,33 @@ task automatic pure_ack_around_commit();
         cases.push_back(a);
         cases.push_back(k);
       end
+  for (int a = -4; a <= 2; a += 2)
+    foreach (late[i]) begin
+      cases.push_back(a);
+      cases.push_back(late[i]);
+    end
   total = cases.size() / 2;
   for (int i = 0; i < cases.size(); i += 2) begin
     bit failed;
+    int branch;
     phase($sformatf("case %0d of %0d: ARM in c %0s %0d, COMMIT in c + %0d", i / 2 + 1, total,
                     (cases[i] < 0) ? "-" : "+", (cases[i] < 0) ? -cases[i] : cases[i], cases[i+1]));
-    hold_ack_trial(s, cases[i], cases[i+1], latency, failed);
+    hold_ack_trial(s, cases[i], cases[i+1], latency, failed, branch);
+    ran[branch]++;
     if (failed) begin
       failures.push_back(cases[i]);
       failures.push_back(cases[i+1]);
+      failed_in[branch]++;
     end
   end
   begin
     string list;
     list = "";
     for (int i = 0; i < failures.size(); i += 2) list = {list, $sformatf(" (%0d,%0d)", failures[i], failures[i+1])};
+    for (int b = HOLD_BRANCH_NONE; b <= HOLD_BRANCH_AFTER; b++)
+      env.note($sformatf("%s: %0d cases, %0d failed", hold_branch_name(b), ran[b], failed_in[b]));
+    if (ran[HOLD_BRANCH_AHEAD] == 0) env.error("no case sent the pure ACK ahead of the speculative frame");
+    if (ran[HOLD_BRANCH_AFTER] == 0) env.error("no case sent the pure ACK after the commit point");
     env.note($sformatf("%0d of %0d cases failed%s%s", failures.size() / 2, total, (list == "") ? "" : ", (a,k):", list));
   end
   check_registers(picked);
@@ -438,6 +490,301 @@ task automatic window_closed_in_reservation();
     foreach (failures[i]) list = {list, $sformatf(" %0d", failures[i])};
     env.note($sformatf("%0d of %0d cases failed%s%s", failures.size(), ends.size(),
                        (list == "") ? "" : ", zero-window ACK ending in r +", list));
+  end
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Resend covered by an ACK while it waits behind another session's reservation
+
+localparam int HOLD_RESEND_BYTES = 120;
+localparam int HOLD_RESEND_RECORDS = 3;
+
+// A request that changes in cycle n withdraws its frame unless the frame's tx_start is in n + 2 or earlier,
+// and an ACK reaches the scheduler's request register within 6 cycles of its last FCS byte, so the last
+// tx_start of a covered resend is c + 8 and its last /S/ c + 9
+localparam int HOLD_ACK_TO_REQUEST = 6;
+localparam int HOLD_WITHDRAW_REACH = 2;
+localparam int HOLD_LAST_COVERED_START = HOLD_ACK_TO_REQUEST + HOLD_WITHDRAW_REACH + 1;
+
+// The arm checks see the ACK from c + 5, and the go-back then ends within 3 cycles per remaining record
+localparam int HOLD_ARM_SEES_ACK = 5;
+localparam int HOLD_GOBACK_END = HOLD_ARM_SEES_ACK + 3 * HOLD_RESEND_RECORDS;
+
+// Expiry tick counted from the end of the first send, measured once
+int hold_resend_tick;
+
+// Orders queued at a fixed phase after a tick while the peer holds its ACKs, so that their expiry tick
+// repeats from round to round. Returns the index of the first send.
+task automatic hold_resend_orders(toe_session s, output int first, output bit [31:0] una);
+  string key;
+  int    mark;
+  rtx_hold_peer(s);
+  wait_until(tick_after(now_cycle(), 1) + 20);
+  una  = s.commit_tail;
+  mark = wire_frames.size();
+  repeat (HOLD_RESEND_RECORDS) env.queue_order(s.index, HOLD_RESEND_BYTES);
+  rtx_wait_sent(s);
+  env.wait_cycles(4);
+  key   = session_key(s);
+  first = -1;
+  for (int i = mark; i < wire_frames.size() && first < 0; i++)
+    if (wire_keys[i] == key && wire_frames[i].seq == una && wire_frames[i].payload.size() == HOLD_RESEND_BYTES)
+      first = i;
+  if (first < 0) env.error($sformatf("session %0d: first send of the order at %08x not seen", s.index, una));
+endtask
+
+// Measure the expiry tick and the receive latency of a pure ACK once, with nothing reserved
+task automatic hold_resend_calibrate(toe_session s, output int latency);
+  yl_rx_item item;
+  longint    handed;
+  int        first;
+  int        resend;
+  bit [31:0] una;
+
+  latency = 0;
+  hold_resend_orders(s, first, una);
+  if (first < 0) return;
+  resend = first;
+  do rtx_next_data(s, resend + 1, (env.globals.rto_init + 3) * TICK_CYCLES, resend);
+  while (resend >= 0 && wire_frames[resend].seq != una);
+  if (resend < 0) begin
+    env.error($sformatf("session %0d: the order at %08x was not resent", s.index, una));
+    hold_resend_tick = env.globals.rto_init;
+  end else begin
+    hold_resend_tick = rtx_tick_number(wire_ends[first], wire_starts[resend]);
+    if (hold_resend_tick != env.globals.rto_init && hold_resend_tick != env.globals.rto_init + 1)
+      env.error($sformatf("session %0d: resent after tick %0d from the first send, RTO_INIT %0d", s.index,
+                          hold_resend_tick, env.globals.rto_init));
+  end
+  env.note($sformatf("  first send ends in cycle %0d, go-back resend with /S/ in %0d, expiry on tick %0d after it",
+                     wire_ends[first], (resend < 0) ? -1 : wire_starts[resend], hold_resend_tick));
+
+  // Acknowledge everything with a pure ACK on the idle receive lane and time it
+  env.wait_cycles(400);
+  spec_edge(handed);
+  item = rtx_peer_ack(s, s.peer_rcv_nxt);
+  s.peer_silent = 0;
+  s.ack_policy  = ACK_AT_ONCE;
+  hold_rx_latency(item, handed, latency);
+  env.wait_quiet();
+endtask
+
+// One case: session s has its orders outstanding, their go-back starts with the expiry tick in cycle n, the
+// other session is armed in n + 1 and never committed, so the first resend waits in the prep slot until the
+// lapse L, and the peer's ACK of every outstanding byte has its last FCS byte in c = n + offset
+task automatic hold_resend_trial(toe_session s, toe_session other, int offset, int latency, output bit failed,
+                                 output int resends, output int kind);
+  yl_strat_request arm;
+  yl_strat_request cancel;
+  yl_strat_request own_arm;
+  yl_strat_request commit;
+  yl_rx_item       item;
+  yl_frame         f;
+  string           key;
+  string           tag;
+  string           seen;
+  longint          n;
+  longint          r;
+  longint          c;
+  longint          lapse;
+  longint          event_at;
+  longint          last_point;
+  longint          bound;
+  longint          own_at;
+  longint          at;
+  int              mark;
+  int              events_from;
+  int              first;
+  int              index;
+  int              first_resend;
+  int unsigned     errors_before;
+  bit              may_start;
+  bit              must_start;
+  bit [31:0]       una;
+  bit [31:0]       ack;
+  bit [31:0]       order_seq;
+
+  failed        = 0;
+  resends       = 0;
+  kind          = 0;
+  errors_before = env.error_count;
+  mark          = wire_frames.size();
+  events_from   = event_codes.size();
+  key           = session_key(s);
+
+  // Outstanding orders and the expiry they lead to
+  hold_resend_orders(s, first, una);
+  if (first < 0) begin
+    failed = 1;
+    rtx_release_peer(s);
+    env.wait_quiet();
+    return;
+  end
+  ack   = s.commit_tail;
+  n     = tick_after(wire_ends[first], hold_resend_tick);
+  r     = n + 1;
+  lapse = tick_after(r + STRAT_RSP_LATENCY, env.globals.resv_limit);
+  c     = n + offset;
+  tag   = $sformatf("expiry tick n = %0d, ARM of session %0d in n + 1, lapse L = n + %0d, ACK of %08x..%08x ending in c = n + %0d = L %0s %0d",
+                    n, other.index, lapse - n, una, ack, offset, (c < lapse) ? "-" : "+",
+                    (c < lapse) ? lapse - c : c - lapse);
+  may_start  = c + HOLD_ACK_TO_REQUEST + HOLD_WITHDRAW_REACH >= lapse + 2;
+  must_start = c >= lapse + 2;
+  kind       = must_start ? 2 : may_start ? 1 : 0;
+  if (r <= now_cycle() + 2 || c - latency <= now_cycle() + 2) begin
+    env.error($sformatf("%s: cannot be placed, the orders were sent by cycle %0d", tag, now_cycle()));
+    failed = 1;
+    rtx_release_peer(s);
+    env.wait_quiet();
+    return;
+  end
+
+  // ARM of the other session right after the expiry, then the ACK
+  arm = env.strat_send(STRAT_ARM, other.index, 0, 0, 0, r);
+  wait_until(c - latency);
+  #2;
+  item = rtx_peer_ack(s, ack);
+  env.strat_wait(arm);
+  rtx_wait_fcs(item);
+  hold_check_fcs(item, c, tag);
+  if (!arm.accepted) env.error($sformatf("%s: ARM of session %0d answered %0s, expected accepted", tag, other.index,
+                                         refuse_name(arm.reason)));
+
+  // The go-back must have started at tick n
+  event_at = first_event_cycle(s.index, EVT_RETRANSMIT, events_from);
+  if (event_at <= n || event_at >= n + TICK_CYCLES)
+    env.error($sformatf("%s: RETRANSMIT event of session %0d in cycle %0d, expected between the expiry tick and the next",
+                        tag, s.index, event_at));
+
+  // A resend granted in L + 1 starts in L + 2 and ends at its commit point, and the retransmission is in progress up to there
+  last_point = lapse + 3 + 1 + (54 + 4 * s.vlan_en + HOLD_RESEND_BYTES - 1) / 8;
+  bound      = c + HOLD_GOBACK_END + 1;
+  if (may_start && last_point + 1 > bound) bound = last_point + 1;
+  own_at = bound - 1;
+  if (own_at < lapse + 2) own_at = lapse + 2;
+
+  // CANCEL the other frame, then ARM session s with its check cycle on the bound
+  wait_until(own_at - 8);
+  cancel  = env.strat_send(STRAT_CANCEL, other.index, 0, 0, 0, own_at - 1);
+  own_arm = env.strat_send(STRAT_ARM, s.index, 0, 0, 0, own_at);
+  s.peer_silent = 0;
+  s.ack_policy  = ACK_AT_ONCE;
+  env.strat_wait(cancel);
+  env.strat_wait(own_arm);
+  if (!cancel.accepted)
+    env.error($sformatf("%s: CANCEL of session %0d in cycle %0d answered %0s", tag, other.index, own_at - 1,
+                        refuse_name(cancel.reason)));
+  if (!own_arm.accepted) begin
+    env.error($sformatf("%s: ARM of session %0d in cycle %0d (check cycle %0d) answered %0s, expected accepted from check cycle %0d (every byte acknowledged at c, go-back ends by c + %0d%0s)",
+                        tag, s.index, own_at, own_at + 1, refuse_name(own_arm.reason), bound, HOLD_GOBACK_END,
+                        may_start ? $sformatf(", a resend granted in L + 1 passes its commit point in %0d", last_point) : ""));
+
+    // Drop the frame the model armed for the expected acceptance, so that the sweep goes on
+    if (env.spec.phase != SPEC_IDLE && env.spec.session == s.index) env.spec = new();
+  end else begin
+    spec_edge(at);
+    at = spec_bind_all(s.index, env.templates[0], at + 1);
+    commit = env.strat_send(STRAT_COMMIT, s.index, 0, 0, 0, at);
+    env.strat_wait(commit);
+    if (!commit.accepted)
+      env.error($sformatf("%s: COMMIT of session %0d answered %0s", tag, s.index, refuse_name(commit.reason)));
+  end
+  spec_wait_idle();
+
+  // A new order follows
+  order_seq = s.commit_tail;
+  env.queue_order(s.index, 200);
+  rtx_next_data(s, wire_frames.size(), 2000, index);
+  while (index >= 0 && wire_frames[index].seq != order_seq) rtx_next_data(s, index + 1, 2000, index);
+  if (index < 0 || wire_frames[index].payload.size() != 200)
+    env.error($sformatf("%s: the order of 200 bytes at %08x queued afterwards was not sent", tag, order_seq));
+  env.wait_quiet();
+
+  // Walk the session's data frames: a resend of a covered segment may start only up to c + 9
+  seen         = "";
+  first_resend = -1;
+  for (int i = mark; i < wire_frames.size(); i++) begin
+    if (wire_keys[i] == session_key(other)) begin
+      f = wire_frames[i];
+      env.error($sformatf("%s: session %0d sent %s with /S/ in cycle %0d", tag, other.index, f.describe(),
+                          wire_starts[i]));
+      continue;
+    end
+    if (wire_keys[i] != key) continue;
+    f = wire_frames[i];
+    if (f.payload.size() == 0 || !seq_before(f.seq, ack) || seq_before(f.seq, una)) continue;
+    if (wire_starts[i] < n) continue;
+    resends++;
+    seen = {seen, $sformatf(" [/S/ %0d seq %08x len %0d]", wire_starts[i], f.seq, f.payload.size())};
+    if (first_resend < 0) first_resend = i;
+    if (wire_starts[i] > c + HOLD_LAST_COVERED_START)
+      env.error($sformatf("%s: resend of %0d bytes at %08x, wholly covered by the ACK, with /S/ in cycle %0d = c + %0d, expected none after c + %0d (ACK in the request register by c + %0d, withdrawn unless granted 2 cycles later)",
+                          tag, f.payload.size(), f.seq, wire_starts[i], wire_starts[i] - c, HOLD_LAST_COVERED_START,
+                          HOLD_ACK_TO_REQUEST));
+    if (wire_starts[i] < lapse + 3)
+      env.error($sformatf("%s: resend at %08x with /S/ in cycle %0d, before L + 3 = %0d while session %0d reserves the port",
+                          tag, f.seq, wire_starts[i], lapse + 3, other.index));
+  end
+
+  // Granted in L + 1 with tx_start in L + 2 before the ACK arrived, the first resend must leave in L + 3
+  if (must_start && (first_resend < 0 || wire_starts[first_resend] != lapse + 3 || wire_frames[first_resend].seq != una))
+    env.error($sformatf("%s: the first resend, prepared before the lapse and granted before the ACK, not seen with /S/ in L + 3 = %0d at %08x, resends seen:%s",
+                        tag, lapse + 3, una, (seen == "") ? " none" : seen));
+  failed = env.error_count != errors_before;
+  env.note($sformatf("  %s: %0s, ARM of session %0d checked in %0d (bound %0d), resends:%s", tag,
+                     failed ? "FAILED" : "ok", s.index, own_at + 1, bound, (seen == "") ? " none" : seen));
+endtask
+
+task automatic covered_resend_in_reservation();
+  int unsigned picked[$];
+  toe_session  s;
+  toe_session  other;
+  int          latency;
+  int          offsets[$];
+  int          failures[$];
+  int          cases[3];
+  int          resends[3];
+
+  rtx_start_monitors();
+  env.globals.resv_limit = 2;
+  env.write_reg(REG_RESV_LIMIT, 2);
+  env.orders.gap_percent = 0;
+  spec_open(2, picked, 1);
+  rtx_timers(3, 24, 4);
+  s     = env.sessions[picked[0]];
+  other = env.sessions[picked[1]];
+  env.write_template(spec_template(0, 60, 1));
+
+  phase("calibrate the expiry tick and the receive latency of a pure ACK");
+  hold_resend_calibrate(s, latency);
+
+  // The reservation lasts from n + 5 to L = n + 200, the waiting resend has its tx_start in L + 2 at the
+  // earliest, and a covered resend may still start when c + 8 >= L + 2
+  offsets = '{100, 16, 20, 30, 45, 60, 80, 120, 140, 160, 175, 185, 188, 190, 191, 192, 193, 194, 196, 198, 200, 201,
+              202, 203};
+  foreach (offsets[i]) begin
+    bit failed;
+    int count;
+    int kind;
+    phase($sformatf("case %0d of %0d: ACK of every outstanding byte ending %0d cycles after the expiry tick",
+                    i + 1, offsets.size(), offsets[i]));
+    hold_resend_trial(s, other, offsets[i], latency, failed, count, kind);
+    cases[kind]++;
+    resends[kind] += count;
+    if (failed) failures.push_back(offsets[i]);
+  end
+  begin
+    string list;
+    list = "";
+    foreach (failures[i]) list = {list, $sformatf(" %0d", failures[i])};
+    env.note($sformatf("ACK up to L - 7, no resend allowed: %0d cases, %0d resends", cases[0], resends[0]));
+    env.note($sformatf("ACK from L - 6 to L + 1, a resend may start: %0d cases, %0d resends", cases[1], resends[1]));
+    env.note($sformatf("ACK from L + 2, after the first resend started, the resend required: %0d cases, %0d resends",
+                       cases[2], resends[2]));
+    if (cases[0] == 0 || cases[2] == 0) env.error("the sweep missed the ACK up to L - 7 or from L + 2");
+    env.note($sformatf("%0d of %0d cases failed%s%s", failures.size(), offsets.size(),
+                       (list == "") ? "" : ", ACK ending n +", list));
   end
   check_registers(picked);
   env.close_counters(counters);
