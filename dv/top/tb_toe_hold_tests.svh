@@ -595,6 +595,7 @@ task automatic hold_resend_trial(toe_session s, toe_session other, int offset, i
   longint          at;
   int              mark;
   int              events_from;
+  int              reasons_from;
   int              first;
   int              index;
   int              first_resend;
@@ -611,6 +612,7 @@ task automatic hold_resend_trial(toe_session s, toe_session other, int offset, i
   errors_before = env.error_count;
   mark          = wire_frames.size();
   events_from   = event_codes.size();
+  reasons_from  = rtx_event_codes.size();
   key           = session_key(s);
 
   // Outstanding orders and the expiry they lead to
@@ -668,10 +670,12 @@ task automatic hold_resend_trial(toe_session s, toe_session other, int offset, i
   wait_until(own_at - 8);
   cancel  = env.strat_send(STRAT_CANCEL, other.index, 0, 0, 0, own_at - 1);
   own_arm = env.strat_send(STRAT_ARM, s.index, 0, 0, 0, own_at);
-  s.peer_silent = 0;
-  s.ack_policy  = ACK_AT_ONCE;
   env.strat_wait(cancel);
   env.strat_wait(own_arm);
+
+  // Let the peer acknowledge again once a resend granted before the ACK has ended
+  s.peer_silent = 0;
+  s.ack_policy  = ACK_AT_ONCE;
   if (!cancel.accepted)
     env.error($sformatf("%s: CANCEL of session %0d in cycle %0d answered %0s", tag, other.index, own_at - 1,
                         refuse_name(cancel.reason)));
@@ -726,6 +730,13 @@ task automatic hold_resend_trial(toe_session s, toe_session other, int offset, i
       env.error($sformatf("%s: resend at %08x with /S/ in cycle %0d, before L + 3 = %0d while session %0d reserves the port",
                           tag, f.seq, wire_starts[i], lapse + 3, other.index));
   end
+
+  // One RTO expiry, so one RETRANSMIT event, whether or not a resend left
+  if (count_events(s.index, EVT_RETRANSMIT, events_from) != 1 ||
+      rtx_event_reason(s.index, EVT_RETRANSMIT, reasons_from) != 8'h01)
+    env.error($sformatf("%s: %0d RETRANSMIT events of session %0d, expected one with reason RTO", tag,
+                        count_events(s.index, EVT_RETRANSMIT, events_from), s.index));
+  s.rtx_allowance = s.rtx_events;
 
   // Granted in L + 1 with tx_start in L + 2 before the ACK arrived, the first resend must leave in L + 3
   if (must_start && (first_resend < 0 || wire_starts[first_resend] != lapse + 3 || wire_frames[first_resend].seq != una))
