@@ -26,11 +26,16 @@ localparam int SEND_ANSWER_MIN = 12;
 // Cycles after a tick at which a trial writes its OPEN, so that every SYN ends at the same phase
 localparam int SEND_OPEN_PHASE = 65;
 
-// An ACK reaches the scheduler's request register within 6 cycles of its last FCS byte
-localparam int SEND_ACK_APPLIED = 6;
+// An ACK with its last FCS byte in cycle c changes the scheduler's request register by c + 7 (c + 6, one
+// cycle later for a late receive event). A decided frame whose request changed in cycle n has its
+// tx_start in n + 2 at the latest, and its /S/ follows one cycle later, so no FIN that the ACK withdraws
+// starts after c + 10.
+localparam int SEND_FIN_WITHDRAWN = 10;
 
-// Sessions whose go-backs keep the retransmit path busy
-localparam int SEND_BUSY = 6;
+// Sessions whose go-backs keep the retransmit class busy, and the lengths of the segments each holds
+// unacknowledged, as many long segments as the 4 KiB bank takes
+localparam int SEND_BUSY = 9;
+localparam int SEND_BUSY_LENGTHS[3] = '{1400, 1400, 1200};
 
 // Wait for the next frame on the transmit lane that still runs 12 cycles after its /S/, which only
 // a frame with payload does. Returns its /S/ cycle 12 cycles later, or -1 after limit cycles.
@@ -65,12 +70,6 @@ task automatic send_next_long_start(int unsigned limit, output longint start);
     end
   end
 endtask
-
-// Start of the first frame of any session that starts after a cycle, -1 if none yet
-function longint send_first_start_after(longint cycle);
-  foreach (wire_starts[i]) if (wire_starts[i] > cycle) return wire_starts[i];
-  return -1;
-endfunction
 
 // Pure ACKs of a session from wire index mark on. Each must carry snd_nxt and the ACK value given,
 // and each trigger (the last FCS byte of a segment that calls for an answer) needs a pure ACK that
@@ -536,50 +535,56 @@ endtask
 
 // FIN resent after its ACK
 
-// Busy sessions each send three 1200-byte segments that the peer holds unacknowledged, so with
-// RTO_MAX equal to RTO_INIT their go-backs follow each other about every RTO, or they stream new data
-// of 1460-byte orders. A FIN session closes once they have started. Its FIN is lost, its RTO expires
-// while their frames fill the lane, and the ACK of the FIN (with the peer's FIN in some of the
-// trials) ends delay cycles after the expiry tick. No FIN of the session may start once that ACK
-// has been applied, other than the frame already prepared then.
-task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit with_fin, bit streaming,
-                              output bit exercised);
+// Open one session with a full MSS, as ackt_open does
+task automatic send_open_one(toe_session s);
+  int unsigned one[$];
+  one.push_back(s.index);
+  s.vlan_en           = 0;
+  s.mss               = 1460;
+  s.peer_mss          = 1460;
+  s.peer_shift_option = 0;
+  s.peer_sends_wscale = 1;
+  open_all(one);
+  env.wait_quiet();
+endtask
+
+// The busy sessions each commit three long segments that their peers leave unacknowledged, so with
+// RTO_MAX equal to RTO_INIT their go-backs keep the retransmit class busy. The FIN session is opened,
+// and closed once the first go-back has started. Its FIN is lost, and its expiry, seen as its
+// RETRANSMIT event, falls among the go-backs, where the FIN resend waits as a control frame behind
+// long frames. The ACK of the FIN (with the peer's FIN when to_time_wait is set) ends delay cycles
+// after the expiry tick, while the resend still waits. No FIN of the session may start more than
+// SEND_FIN_WITHDRAWN cycles after the ACK's last FCS byte.
+task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit to_time_wait,
+                              output bit exercised, output int achieved);
   int        mark;
   int        events_from;
   int        fin;
   int        answers;
+  int        resends;
   longint    from;
   longint    expiry_event;
   longint    tick;
   longint    c;
-  longint    prepared;
   yl_frame   ack;
   yl_rx_item item;
   string     key;
   string     tag;
+  string     state;
 
   exercised = 0;
-  key = session_key(f);
+  achieved  = -1;
+  send_open_one(f);
+  key         = session_key(f);
   mark        = wire_frames.size();
   events_from = event_codes.size();
-  if (streaming) begin
-    send_feed_stop = 0;
-    foreach (busy[i]) begin
-      automatic toe_session b = busy[i];
-      fork
-        send_feed(b);
-      join_none
-    end
-    env.wait_cycles(400);
-  end else begin
-    foreach (busy[i]) rtx_hold_peer(busy[i]);
-    foreach (busy[i]) repeat (3) env.queue_order(busy[i].index, 1200);
-  end
+  foreach (busy[i]) rtx_hold_peer(busy[i]);
+  foreach (busy[i])
+    for (int k = 0; k < $size(SEND_BUSY_LENGTHS); k++) env.queue_order(busy[i].index, SEND_BUSY_LENGTHS[k]);
 
-  // Close once the first go-back of a busy session has started, so that the FIN's own expiry falls in
-  // a later round of go-backs
+  // Close once the first go-back of a busy session has started
   from = now_cycle();
-  while (!streaming) begin
+  forever begin
     int started;
     started = 0;
     foreach (busy[i]) if (first_event_cycle(busy[i].index, EVT_RETRANSMIT, events_from) >= 0) started++;
@@ -603,7 +608,7 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
   f.snd_nxt  = f.commit_tail + 1;
   f.state    = TCP_FIN_WAIT_1;
 
-  // The expiry tick of the lost FIN, from its RETRANSMIT event
+  // Expiry of the lost FIN, handled once its RETRANSMIT event is out
   from = now_cycle();
   while (first_event_cycle(f.index, EVT_RETRANSMIT, events_from) < 0 &&
          now_cycle() - from < (env.globals.rto_init + 3) * TICK_CYCLES)
@@ -619,15 +624,19 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
     send_fail($sformatf("session %0d: FIN sent at cycle %0d expired on the tick at %0d, RTO_INIT %0d", f.index,
                         wire_starts[fin], tick, env.globals.rto_init));
 
-  // ACK of the FIN, with the peer's own FIN in half of the trials
-  ack = env.peer_frame(f, with_fin ? (TCP_FIN | TCP_ACK) : TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
+  // ACK of the FIN, delay cycles after the expiry tick
+  ack = env.peer_frame(f, to_time_wait ? (TCP_FIN | TCP_ACK) : TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
   ackt_send_at(ack, f.index, tick + delay, item);
-  c   = item.fcs_cycle;
-  tag = $sformatf("session %0d, ACK%s of the FIN ends %0d cycles after the expiry tick %0d", f.index,
-                  with_fin ? string'(" and FIN") : string'(""), c - tick, tick);
+  c        = item.fcs_cycle;
+  achieved = int'(c - tick);
+  state    = to_time_wait ? "TIME_WAIT" : "FIN_WAIT_2";
+  tag = $sformatf("session %0d, ACK%s of the FIN ends %0d cycles after the expiry tick %0d (RETRANSMIT event in %0d)",
+                  f.index, to_time_wait ? string'(" and FIN") : string'(""), achieved, tick, expiry_event);
   phase(tag);
+  if (achieved < delay || achieved > delay + 10)
+    send_fail($sformatf("%s: wanted %0d cycles after the expiry tick", tag, delay));
   f.snd_una = f.commit_tail + 1;
-  if (with_fin) begin
+  if (to_time_wait) begin
     f.peer_snd_nxt += 1;
     f.rcv_nxt      += 1;
     f.expect_event(EVT_PEER_CLOSED, 0, c);
@@ -636,11 +645,10 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
     f.state = TCP_FIN_WAIT_2;
   end
 
-  // Release the busy sessions and close the peer's side
+  // Keep the go-backs running long after the resend would have won a decision, then close the peer's side
   wait_until(c + 4000);
-  if (streaming) send_feed_stop = 1;
-  else foreach (busy[i]) rtx_release_peer(busy[i]);
-  if (!with_fin) begin
+  foreach (busy[i]) rtx_release_peer(busy[i]);
+  if (!to_time_wait) begin
     ack = env.peer_frame(f, TCP_FIN | TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
     item = env.send_frame(ack, f.index);
     rtx_wait_fcs(item);
@@ -654,25 +662,26 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
   f.rtx_allowance = 1;
   env.wait_quiet();
 
-  // Every frame of the session up to CLOSED. The trial counts only if the resend had not started by the
-  // time the ACK was applied.
-  prepared  = send_first_start_after(c + SEND_ACK_APPLIED);
+  // Every frame of the session up to CLOSED
   answers   = 0;
+  resends   = 0;
   exercised = 1;
   for (int w = fin + 1; w < wire_frames.size(); w++) begin
     yl_frame g;
     if (wire_keys[w] != key) continue;
     g = wire_frames[w];
     if (g.flags[0]) begin
-      if (wire_starts[w] <= c + SEND_ACK_APPLIED) exercised = 0;
+      resends++;
       if (g.seq != f.commit_tail)
         send_fail($sformatf("%s: FIN resent at cycle %0d with sequence %08x, expected the commit tail %08x", tag,
                             wire_starts[w], g.seq, f.commit_tail));
-      if (wire_starts[w] > c + SEND_ACK_APPLIED && wire_starts[w] != prepared)
-        send_fail($sformatf("%s: FIN resent at cycle %0d, %0d cycles after the ACK of the FIN was applied (last FCS byte at %0d, applied by %0d, the frame prepared then starts at %0d)",
-                            tag, wire_starts[w], wire_starts[w] - c - SEND_ACK_APPLIED, c, c + SEND_ACK_APPLIED,
-                            prepared));
-      else f.rtx_frames++;
+      if (wire_starts[w] <= c + SEND_FIN_WITHDRAWN) begin
+        exercised = 0;
+        f.rtx_frames++;
+      end else begin
+        send_fail($sformatf("%s: FIN resent in %s at cycle %0d, %0d cycles after the last FCS byte of its ACK (limit %0d)",
+                            tag, state, wire_starts[w], wire_starts[w] - c, SEND_FIN_WITHDRAWN));
+      end
     end else if (g.flags == TCP_ACK && g.payload.size() == 0 && wire_starts[w] > c) begin
       answers++;
       if (g.seq != f.commit_tail + 1 || g.ack != f.rcv_nxt || answers > 1)
@@ -683,50 +692,58 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
     end
   end
   if (answers == 0) send_fail($sformatf("%s: the peer's FIN was not acknowledged", tag));
-  env.note($sformatf("  %s: %s", tag, exercised ? "the FIN was not resent before the ACK was applied" :
-                     "the FIN was resent before the ACK was applied"));
+  env.note($sformatf("  %s: %0d FIN resends, %s", tag, resends, exercised ?
+                     string'("none started before the ACK's limit, so the resend waited while the ACK was applied") :
+                     string'("the resend started before the ACK's limit")));
   env.own_checks[f.index] = 0;
 endtask
 
 task automatic fin_acked_during_go_back();
   int unsigned picked[$];
   toe_session  busy[$];
-  int          delays[7] = '{20, 45, 70, 95, 120, 145, 170};
   int          exercised;
   int          trials;
   int          next;
+  string       placed;
 
   ackt_start_monitors();
   env.throttle_rx = 0;
   rtx_timers(30, 30, 8);
-  ackt_open(SEND_BUSY + 3 * $size(delays), picked);
+  void'(pick_sessions(SEND_BUSY + 2 * 11, picked));
   for (int i = 0; i < SEND_BUSY; i++) busy.push_back(env.sessions[picked[i]]);
+  foreach (busy[i]) begin
+    busy[i].vlan_en           = 0;
+    busy[i].mss               = 1460;
+    busy[i].peer_mss          = 1460;
+    busy[i].peer_shift_option = 0;
+    busy[i].peer_sends_wscale = 1;
+  end
+  open_all(picked[0:SEND_BUSY-1]);
+  env.wait_quiet();
   bnd_rx_calibrate(busy[0]);
 
   exercised = 0;
   trials    = 0;
   next      = SEND_BUSY;
-  foreach (delays[i]) begin
-    for (int variant = 0; variant < 3; variant++) begin
+  placed    = "";
+  for (int delay = 20; delay <= 170; delay += 15) begin
+    for (int to_time_wait = 0; to_time_wait < 2; to_time_wait++) begin
       toe_session f;
       bit         counted;
-      bit         streaming;
-      bit         with_fin;
-      streaming = variant != 0;
-      with_fin  = variant == 2;
+      int         achieved;
       f = env.sessions[picked[next++]];
-      phase($sformatf("session %0d closes %s, ACK%s of its FIN %0d cycles after the expiry", f.index,
-                      streaming ? string'("while the busy sessions stream new data") :
-                                  string'("behind the go-backs of the busy sessions"),
-                      with_fin ? string'(" and FIN") : string'(""), delays[i]));
-      send_fin_trial(f, busy, delays[i], with_fin, streaming, counted);
+      phase($sformatf("session %0d closes behind the go-backs of %0d sessions, ACK%s of its FIN %0d cycles after the expiry",
+                      f.index, SEND_BUSY, to_time_wait ? string'(" and FIN") : string'(""), delay));
+      send_fin_trial(f, busy, delay, to_time_wait[0], counted, achieved);
       trials++;
       if (counted) exercised++;
+      placed = {placed, $sformatf(" %0d", achieved)};
     end
   end
-  env.note($sformatf("%0d of %0d trials had the FIN resend still owed when its ACK was applied", exercised, trials));
-  if (exercised * 3 < trials)
-    send_fail($sformatf("only %0d of %0d trials had the FIN resend still owed when its ACK was applied", exercised,
+  env.note($sformatf("ACKs of the FIN ended after the expiry tick by:%s cycles", placed));
+  env.note($sformatf("%0d of %0d trials had the FIN resend still waiting when its ACK was applied", exercised, trials));
+  if (exercised * 4 < trials * 3)
+    send_fail($sformatf("only %0d of %0d trials had the FIN resend still waiting when its ACK was applied", exercised,
                         trials));
   check_registers(picked[0:SEND_BUSY-1]);
   env.close_counters(counters);
