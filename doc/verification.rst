@@ -114,9 +114,18 @@ leaves the cycle free, the model checks a bound instead:
   the model's ``rcv_nxt``.
 * A pure ACK that repeats the last ACK value must answer a segment that set
   ``ack_now`` (bad verdict, out of order, ACK beyond ``snd_nxt``, SYN,
-  in-window RST). A pure ACK granted more than 8 cycles after such a segment
-  answers it, and when the test goes quiet every such segment must have been
-  followed by a pure ACK.
+  in-window RST). Such a segment sets ``ack_now`` 4 or 5 cycles after its last
+  FCS byte, and a pure ACK answers every reason set by its decision cycle. The
+  decision is at most 10 cycles before the ACK's /S/, and exactly 10 when the
+  ACK could have started earlier. It can be as early as the /S/ of the
+  previous ordinary frame when the ACK starts within 3 cycles of the previous
+  frame's /T/, or when an armed or speculative frame may have held the port
+  meanwhile. A segment that one pure ACK may or may not have answered allows
+  one further repeated ACK. A segment that no pure ACK has answered must get
+  one while the port is free, starting at most 14 cycles after the latest of
+  its answer reaching the scheduler (7 cycles after its last FCS byte), 4
+  cycles after the /T/ of its session's previous frame, and the start of the
+  free port.
 * A segment is sent again only after ``RTO_INIT - 1`` ticks or after the third
   duplicate ACK.
 * A fast retransmit counts as in progress, so an ARM may be refused with

@@ -21,6 +21,25 @@ package tb_toe_env_pkg;
   localparam int EDGE_SLACK = 16;
   localparam int PROBE_SLACK = 256;
 
+  // A segment that calls for an answer sets ack_now 4 cycles after its last FCS byte, or 5 when its
+  // receive event is late. A pure ACK answers every reason set up to its decision cycle, one cycle
+  // before its take.
+  localparam int ACK_RAISE_FIRST = 4;
+  localparam int ACK_RAISE_LAST = 5;
+
+  // A decided frame reaches /S/ 10 cycles later when nothing holds it, and the first /S/ allowed after
+  // a frame is at most 3 cycles after its /T/
+  localparam int DECIDE_TO_START = 10;
+  localparam int FIRST_START_AFTER_END = 3;
+
+  // An owed answer reaches the scheduler's request register 2 cycles after it is set, and a session is
+  // eligible again at most 4 cycles after the /T/ of its previous frame. Cycles beyond the decision
+  // and the start that a free port may take before an owed pure ACK must start (a withdrawn frame can
+  // delay the decision).
+  localparam int ANSWER_SEEN = 2;
+  localparam int ELIGIBLE_AFTER_END = 4;
+  localparam int ANSWER_SLACK = 4;
+
   function automatic string refuse_name(int unsigned reason);
     refuse_e value;
     value = refuse_e'(reason);
@@ -85,6 +104,15 @@ package tb_toe_env_pkg;
     int unsigned busy_gap_failures;
     longint      last_tx_end = -1;
     int          last_tx_session = -1;
+
+    // Lane history for the decision cycle of a pure ACK: the last frame, the last frame that went
+    // through the prep slot, and the cycles in which an armed or speculative frame may hold the port
+    longint      lane_end = -1;
+    longint      lane_ordinary_start = -1;
+    longint      held_from[$];
+    longint      held_to[$];
+    longint      port_free_from;
+    longint      session_frame_end[NUM_SESSIONS];
     toe_segment  tx_note_queue[$];
 
     // Sessions whose TCP behaviour a test checks itself, with their m_rx beats
@@ -238,6 +266,7 @@ package tb_toe_env_pkg;
       s.commit_tail   = s.iss + 1;
       s.ack_valid     = 0;
       s.owed.delete();
+      s.ack_credit    = 0;
       s.segments.delete();
       s.next_unsent   = 0;
       s.syn_frames    = 0;
@@ -1063,13 +1092,21 @@ package tb_toe_env_pkg;
 
     task automatic watch_tx();
       yl_tx_item item;
+      bit        speculative;
       forever begin
         tx.frames.get(item);
         if (item.aborted) $fwrite(tx_abort_notes, "%0d\n", tx_pcap.records);
         tx_pcap.write(item.lane_bytes, item.start_cycle);
         tx_frames_seen++;
+        speculative = spec_on_lane.size() != 0 && spec_on_lane[0].start_cycle == item.start_cycle;
         check_tx(item);
         link_capture(item);
+        lane_end = item.end_cycle;
+        if (!speculative) lane_ordinary_start = item.start_cycle;
+        while (held_to.size() != 0 && held_to[0] < lane_ordinary_start) begin
+          void'(held_from.pop_front());
+          void'(held_to.pop_front());
+        end
       end
     endtask
 
@@ -1131,6 +1168,7 @@ package tb_toe_env_pkg;
         error($sformatf("transmitted frame matches no session: %s", f.describe()));
         return;
       end
+      session_frame_end[s.index] = item.end_cycle;
       tag = $sformatf("session %0d frame at cycle %0d (%s)", s.index, item.start_cycle, f.describe());
       if (trace) note($sformatf("tx %s, ends %0d, gap %0d", tag, item.end_cycle, item.gap));
       check_headers(s, f, tag);
@@ -1372,16 +1410,55 @@ package tb_toe_env_pkg;
       pure_acks_total++;
       s.last_pure_ack_end = item.end_cycle;
 
-      // A repeated value must answer a segment that owed one, and an ACK granted after a trigger answers it
       hit(repeat_value ? "tx duplicate or challenge ACK" : "tx pure ACK");
-      if (repeat_value) begin
-        if (s.owed.size() == 0) error({tag, ": pure ACK repeats the last ACK with nothing owed"});
-        else void'(s.owed.pop_front());
-      end
-      while (s.owed.size() != 0 && s.owed[0] + 8 < item.start_cycle) void'(s.owed.pop_front());
+      answer_triggers(s, item, repeat_value, tag);
       if (s.link != null) return;
       if (s.peer_state == PEER_SYN_RCVD && f.ack == s.peer_snd_nxt) s.peer_state = PEER_OPEN;
       if (seq_before(s.peer_snd_una, f.ack)) s.peer_snd_una = f.ack;
+    endfunction
+
+    // Whether an armed or speculative frame may have held the port in any cycle from first to last
+    function bit port_held(longint first, longint last);
+      foreach (held_from[i]) if (held_from[i] <= last && held_to[i] >= first) return 1;
+      return 0;
+    endfunction
+
+    // Earliest decision cycle of an ordinary frame whose /S/ is in cycle start. A frame that could have
+    // started earlier was decided DECIDE_TO_START cycles before its /S/. One that waited behind the frame
+    // before it, or while an armed frame held the port, was decided after the prep slot was freed, at the
+    // earliest in the cycle of the /S/ of the previous frame that went through the slot.
+    function longint earliest_decision(longint start);
+      if (port_held(lane_ordinary_start, start - 1) || lane_end >= 0 && start <= lane_end + FIRST_START_AFTER_END)
+        return (lane_ordinary_start >= 0) ? lane_ordinary_start : 0;
+      return start - DECIDE_TO_START;
+    endfunction
+
+    // Triggers a pure ACK answers. A trigger whose ack_now was set by the earliest decision cycle is
+    // answered, and one set after the latest stays owed. One set in between may or may not have been
+    // answered, so it leaves a credit for one more repeated ACK, which every later ACK answers in turn.
+    // A repeated value needs a trigger set by the latest decision cycle or that credit.
+    function void answer_triggers(toe_session s, yl_tx_item item, bit repeat_value, string tag);
+      longint earliest;
+      longint latest;
+      longint kept[$];
+      bit     reason;
+      bit     unsure;
+
+      latest   = item.start_cycle - DECIDE_TO_START;
+      earliest = earliest_decision(item.start_cycle);
+      reason   = s.ack_credit;
+      unsure   = 0;
+      foreach (s.owed[i]) begin
+        if (s.owed[i] + ACK_RAISE_FIRST <= latest) reason = 1;
+        if (s.owed[i] + ACK_RAISE_FIRST > latest) kept.push_back(s.owed[i]);
+        else if (s.owed[i] + ACK_RAISE_LAST > earliest) unsure = 1;
+      end
+      if (repeat_value && !reason)
+        error($sformatf("%s: pure ACK repeats the last ACK with nothing owed (decided in cycles %0d to %0d%s)", tag,
+                        earliest, latest, (kept.size() == 0) ? "" :
+                        $sformatf(", first segment owed ends in %0d", kept[0])));
+      s.owed       = kept;
+      s.ack_credit = unsure;
     endfunction
 
     // Gap accounting while other sessions have data waiting
@@ -2289,6 +2366,7 @@ package tb_toe_env_pkg;
         if (spec_reset_hold != 0) begin
           spec_reset_hold--;
           spec_reset();
+          port_free_from = cycle + 1;
           continue;
         end
 
@@ -2343,6 +2421,7 @@ package tb_toe_env_pkg;
             lane_in_frame  = 0;
             last_frame_end = cycle;
           end
+          if (lane_in_frame || ending != 0 || spec.phase != SPEC_IDLE || lane_spec != null) port_free_from = cycle + 1;
         end
 
         // Session views for the arm checks
@@ -2378,6 +2457,34 @@ package tb_toe_env_pkg;
             error($sformatf("cycle %0d: request behind the undecided ARM of cycle %0d", cycle, arm_deferred.cycle));
           if (request.op == STRAT_ARM) arm_check = request;
           else decide_request(request, cycle);
+        end
+
+        // An answer still owed while the port stays free must start within a decision and a start
+        foreach (sessions[i]) begin
+          toe_session s;
+          longint     ready;
+          s = sessions[i];
+          if (s.owed.size() == 0 || own_checks[i] || !s.synchronized()) continue;
+          ready = s.owed[0] + ACK_RAISE_LAST + ANSWER_SEEN;
+          foreach (s.owed[k]) if (s.owed[k] + ACK_RAISE_LAST + ANSWER_SEEN < ready) ready = s.owed[k] + ACK_RAISE_LAST + ANSWER_SEEN;
+          if (session_frame_end[i] + ELIGIBLE_AFTER_END > ready) ready = session_frame_end[i] + ELIGIBLE_AFTER_END;
+          if (port_free_from > ready) ready = port_free_from;
+          if (cycle > ready + DECIDE_TO_START + ANSWER_SLACK) begin
+            error($sformatf("session %0d: no pure ACK answers the segment that ended in cycle %0d, though the port has been free since cycle %0d",
+                            i, s.owed[0], port_free_from));
+            s.owed.delete();
+            s.ack_credit = 0;
+          end
+        end
+
+        // Record the cycles in which an armed or speculative frame may hold the port
+        if (spec.phase != SPEC_IDLE || lane_spec != null) begin
+          if (held_to.size() != 0 && held_to[$] == cycle - 1) begin
+            held_to[$] = cycle;
+          end else begin
+            held_from.push_back(cycle);
+            held_to.push_back(cycle);
+          end
         end
 
         // Commit point, unbound fields, kills and the reservation limit
@@ -2651,8 +2758,8 @@ package tb_toe_env_pkg;
         if (s.peer_outbox.size() != 0 || s.ack_due >= 0) return $sformatf("session %0d peer busy", i);
         if (!s.ack_valid || s.last_ack != s.rcv_nxt)
           return $sformatf("session %0d: last ACK %08x, rcv_nxt %08x", i, s.last_ack, s.rcv_nxt);
-        if (s.owed.size() != 0 && s.owed[$] >= s.last_pure_ack_end)
-          return $sformatf("session %0d owes an ACK for a segment at cycle %0d", i, s.owed[$]);
+        if (s.owed.size() != 0)
+          return $sformatf("session %0d owes an ACK for a segment at cycle %0d", i, s.owed[0]);
       end
       return "";
     endfunction
@@ -2767,6 +2874,7 @@ package tb_toe_env_pkg;
         s.next_unsent = 0;
         s.expect_rst = 0;
         s.owed.delete();
+        s.ack_credit = 0;
         s.peer_state = PEER_LISTEN;
         s.peer_outbox.delete();
         s.peer_received.delete();

@@ -92,6 +92,7 @@ package tb_toe_model_pkg;
     bit [31:0]  last_ack;
     bit         ack_valid;
     longint     owed[$];
+    bit         ack_credit;
     longint     last_pure_ack_end = -1;
     int unsigned eff_mss;
     int unsigned peer_shift;
