@@ -199,9 +199,10 @@ while the go-back is on the wire. It holds a session's head in two cases only:
 
 * The running walk of the session has not yet passed the head record.
 * The head is the record of a retransmission that is granted or on the wire,
-  until ``tx_note_i`` reports that frame. A frame that an earlier walk of the
-  session handed out holds every record of the session until its note,
-  because the walk that knew its record has moved on.
+  until ``tx_note_i`` reports that frame or ``rtx_withdrawn_i`` its
+  withdrawal. A frame that an earlier walk of the session handed out holds
+  every record of the session until then, because the walk that knew its
+  record has moved on.
 
 The hold acts in the cycle of the pick, so its path runs from the walk
 registers of ``yl_rtx_timers`` through the head multiplexer and the index
@@ -409,6 +410,16 @@ is opened or leaves the synchronized states. ``rtx_req_pop_i`` must only be
 raised while ``rtx_req_valid_o`` is high, so a withdrawn offer is never sent
 and its record can be reclaimed at once.
 
+A popped resend can still wait in the prep slot of the builder. When an ACK
+covers it wholly there, ``yl_tx_sched`` withdraws it and raises
+``rtx_withdrawn_i`` for one cycle with the session on
+``rtx_withdrawn_session_i``, instead of a ``tx_note_i``. The unit treats the
+withdrawal exactly as the note of that resend: the session no longer has a
+resend out, so ``rtx_busy_o`` can fall and the hold on reclaim ends, in the
+same cycles as after a note. The walk has already passed the record and goes
+on with the next one, or has ended. Nothing is resent for the withdrawn
+frame, because the record it carried is acknowledged.
+
 A speculative frame is a record from the cycle after its commit point. An
 expiry on the ``tick_i`` of cycle t takes the frame into its go-back when the
 frame's commit point (its last payload word on the transmit lane) is in cycle
@@ -433,8 +444,8 @@ session is not ended by an ACK that covers what it had outstanding. It starts
 later and resends whatever is outstanding then.
 
 ``rtx_busy_o[s]`` is high from the cycle after the expiry or duplicate ACK
-until the walk has ended and ``tx_note_i`` of class ``CLS_RTX`` has reported
-the last frame it handed out. Reclaim does not follow this bit. It pops the
+until the walk has ended and ``tx_note_i`` of class ``CLS_RTX`` or
+``rtx_withdrawn_i`` has reported the last frame it handed out. Reclaim does not follow this bit. It pops the
 records that the walk has passed and that are not on the wire (see
 Reclaim), so no record is reclaimed while its retransmission is granted or on
 the wire, and an ACK during the go-back frees room before the go-back ends.
@@ -453,7 +464,8 @@ sent or retransmitted. Each cycle, ``bank_free_o`` and ``rec_free_o`` must
 match the model with some number of reclaimed records between none and all
 acknowledged ones, with a bound of 1500 cycles per record after the last busy
 cycle of the session. A record that is being retransmitted must not be
-reclaimed from the cycle it is popped until two cycles after its note. After
+reclaimed from the cycle it is popped until two cycles after its note or
+withdrawal. After
 traffic drains and everything is acknowledged, the room must be exact. Every
 timer event and RETRANSMIT event must be
 predicted by the reference timers, and every predicted one must appear within
@@ -510,6 +522,12 @@ predicted by the reference timers, and every predicted one must appear within
        records while the second is offered (the room follows within 100
        cycles and a 1460-byte order is taken during the go-back), an ACK of
        the record on the wire (held until its note) and of the next one
+   * - ``goback_withdrawn``
+     - a go-back whose first resend is held out while an ACK covers every
+       record, then withdrawn (``rtx_busy_o`` falls and both records are
+       reclaimed within 100 cycles, nothing is resent), and a go-back of four
+       records whose first resend is withdrawn under an ACK of two, after
+       which the third and fourth are resent
    * - ``timers_random_*``
      - the random mix with ticks, windows that force probes, duplicate ACKs,
        a reference timer per session and a check of every retransmitted

@@ -168,7 +168,7 @@ the commit arrives is dropped in the prep slot as :doc:`units` describes. A
 pure ACK decided while ``ack_hold`` is low and still waiting when the armed
 frame starts is withdrawn (see `Recheck`_). Either is decided again later,
 because every request stays owed until its note. An assertion checks that a
-retransmission is never dropped.
+retransmission is never dropped this way.
 
 A kill squashes every registered offer and pick of the session, and a pick
 registered before the kill is dropped at the decision in the kill cycle.
@@ -183,8 +183,8 @@ Recheck
 
 Until its ``tx_start``, the decided ordinary frame is checked again in every
 cycle against the registered requests of its session (``ctl_req_q``,
-``ctl_kind_q``, ``data_req_q``) and the speculative in-flight bit, and
-withdrawn when it is no longer valid:
+``ctl_kind_q``, ``data_req_q``), its registered ``snd_una`` and the
+speculative in-flight bit, and withdrawn when it is no longer valid:
 
 ==========================================  ====================================
 Frame                                       Withdrawn when
@@ -193,6 +193,10 @@ Frame                                       Withdrawn when
                                             control, or requests another kind
 ``CLS_DATA``                                ``data_req_q[s]`` is low, so the
                                             window no longer takes the segment
+``CLS_RTX``                                 ``seq + len`` is at or below
+                                            ``snd_una`` in 32-bit wrapping
+                                            order, so an ACK covers the whole
+                                            segment
 any class                                   the speculative frame of the session
                                             has started since the decision, so
                                             the sequence number read at the
@@ -205,18 +209,28 @@ alike. A stale frame sets the register ``prep_withdraw``, and ``yl_spec_build``
 drops the frame as it drops a frame of the armed session: ``prep_done`` falls
 in the same cycle, the template and bank reads finish, and the slot is freed
 without a ``tx_start``. The scheduler then clears ``in_flight`` and sends no
-note, so the request stays owed and is decided again. A request that changes
-in cycle ``n`` withdraws its frame unless the frame's ``tx_start`` is in
-``n + 2`` or earlier. A frame reported on ``tx_take`` is therefore either
-noted or withdrawn, and a later ``tx_take`` of its session replaces a
-withdrawn one.
+note, so the request stays owed and is decided again. A request or
+``snd_una`` that changes in cycle ``n`` withdraws its frame unless the
+frame's ``tx_start`` is in ``n + 2`` or earlier. A frame reported on
+``tx_take`` is therefore either noted or withdrawn, and a later ``tx_take``
+of its session replaces a withdrawn one.
+
+The end of a resend and ``snd_una`` of its session are registered before they
+are compared, so the compare runs between flops and a resend is checked from
+the second cycle after its decision, well before it can start. A withdrawn
+resend has no request that stays owed, because ``yl_rtx`` has already moved
+its walk past the record. The scheduler reports it instead on
+``rtx_withdrawn`` with ``rtx_withdrawn_session``, high for one cycle in the
+cycle after the builder frees the slot, which is also the first cycle with
+``in_flight`` low. ``yl_rtx`` treats the report as the note of that resend
+(see :doc:`rtx`). No ``tx_note`` is sent, so ``yl_tcp_state`` sees nothing of
+the withdrawn frame.
 
 A pure ACK, an RST and an RST answer stay valid while their session is not
-sending, so they are withdrawn only by the speculative rule. A retransmission
-is never withdrawn, because an ARM is refused while its session has one
-pending and ``yl_rtx`` keeps ``rtx_busy`` until the note of every frame it
-handed out. A segment that an ACK covers wholly while its resend waits in the
-prep slot is therefore still sent.
+sending, so they are withdrawn only by the speculative rule. An ARM is
+refused while its session has a retransmission pending, so the speculative
+rule never withdraws a resend. Assertions check that a resend leaves the
+slot without a ``tx_start`` only when the recheck has found it covered.
 
 A SYN always carries the ISS, which an assertion checks at its start, because
 ``snd_una`` moves to ISS + 1 when the SYN-ACK is accepted.
@@ -554,7 +568,10 @@ payload against the bank, and the preamble, FCS and bytes on the 25GMII
 lane. With ``+mac=0`` a model of the MAC timing replaces ``yl_mac_tx``. Half
 of the RST requests come with ``rst_answer`` set and a random ``rst_seq``,
 and must leave with flags RST only, that sequence number and an ACK field
-of 0.
+of 0. The ``rtx_covered`` test ACKs the whole of a resend that waits in the
+prep slot, across the 2^32 wrap. Such a resend must not start more than two
+cycles after the ACK, and each report on ``rtx_withdrawn`` must name the
+covered resend in the slot.
 
 ``dv/unit/tx/sched`` runs ``yl_tx_sched``, ``yl_spec_build`` and
 ``yl_mac_tx`` at four sessions. It drives ``spec_sched``, ``kill`` and

@@ -217,13 +217,21 @@ session is never granted on stale state.
 
 A decided ordinary frame can wait in the prep slot, so the scheduler checks it
 again in every cycle until its ``tx_start``, and withdraws it when it is no
-longer owed, when the window no longer takes its data, or when the session's
+longer owed, when the window no longer takes its data, when an ACK covers
+the whole of a retransmission, or when the session's
 speculative frame has started since the decision (rules in :doc:`tx`). The
 register ``prep_withdraw`` makes yl_spec_tx drop the frame as it drops a frame
 of the armed session (see `Speculative frame`_). ``tx_take`` reports the
 decided frame in the cycle after the decision. Each frame reported there is
 either noted on ``tx_note`` or withdrawn without a note, and the session's
 next ``tx_take`` replaces a withdrawn one.
+
+A retransmission is also withdrawn when ``snd_una`` covers all of it. It is no
+request that stays owed, so yl_tx_sched reports it to yl_rtx on
+``rtx_withdrawn`` and ``rtx_withdrawn_session`` for one cycle, after the slot
+is freed. yl_rtx treats the report as the note of that resend for
+``rtx_busy`` and the hold on reclaim. yl_tcp_state takes no part, because a
+withdrawn frame carried nothing to the peer.
 
 Speculative frame
 -----------------

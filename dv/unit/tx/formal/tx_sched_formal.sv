@@ -42,6 +42,8 @@ module tx_sched_formal
   len_t                            unsent_len    [NumSessions];
   csum_t                           unsent_sum    [NumSessions];
   logic                            rtx_req_pop;
+  logic                            rtx_withdrawn;
+  session_t                        rtx_withdrawn_session;
   logic                            prep_valid;
   tx_desc_t                        prep_desc;
   logic                            prep_withdraw;
@@ -101,6 +103,8 @@ module tx_sched_formal
       .rtx_req_valid_i(rtx_req_valid_i),
       .rtx_req_i      (rtx_req_i),
       .rtx_req_pop_o  (rtx_req_pop),
+      .rtx_withdrawn_o(rtx_withdrawn),
+      .rtx_withdrawn_session_o(rtx_withdrawn_session),
       .hdr_valid_i    ('1),
       .spec_i         (spec),
       .prep_valid_o   (prep_valid),
@@ -133,6 +137,7 @@ module tx_sched_formal
   session_t                 slot_session_q;
   logic                     slot_rst_q;
   logic                     slot_ack_q;
+  logic                     slot_rtx_q;
   logic                     wire_busy_q;
   logic     [FrameLenW-1:0] wire_left_q;
   logic                     frame_end;
@@ -156,6 +161,7 @@ module tx_sched_formal
       slot_session_q <= '0;
       slot_rst_q     <= 1'b0;
       slot_ack_q     <= 1'b0;
+      slot_rtx_q     <= 1'b0;
       wire_busy_q    <= 1'b0;
       wire_left_q    <= '0;
       past_valid_q   <= 1'b0;
@@ -166,6 +172,7 @@ module tx_sched_formal
         slot_session_q <= prep_desc.session;
         slot_rst_q     <= prep_desc.cls == CLS_CTRL && prep_desc.kind == CTL_RST;
         slot_ack_q     <= prep_desc.cls == CLS_CTRL && prep_desc.kind == CTL_ACK;
+        slot_rtx_q     <= prep_desc.cls == CLS_RTX;
       end else if (ord_start || drop) begin
         slot_busy_q <= 1'b0;
       end
@@ -264,6 +271,7 @@ module tx_sched_formal
       if (hs && prep_desc.cls inside {CLS_DATA, CLS_RTX}) busy_data_q[prep_desc.session] <= 1'b1;
       if (tx_note.valid && tx_note.cls inside {CLS_DATA, CLS_RTX})
         busy_data_q[tx_note.session] <= 1'b0;
+      if (rtx_withdrawn) busy_data_q[rtx_withdrawn_session] <= 1'b0;
       if (tx_note.valid && tx_note.cls == CLS_CTRL && tx_note.kind == CTL_RST) begin
         rst_noted_q[tx_note.session] <= 1'b1;
       end
@@ -687,9 +695,36 @@ module tx_sched_formal
     end
   end
 
-  // Recheck: a decided frame whose request changed in cycle n, or whose session started its
-  // speculative frame in n, does not start after n + 2
+  // Recheck: a decided frame whose request changed in cycle n, a resend that snd_una covers
+  // wholly in n, or a frame whose session started its speculative frame in n, does not start
+  // after n + 2
   logic      [NumSessions-1:0] lost_q;
+
+  // Covered resends are judged from registered snd_una and a registered end, so that the
+  // scheduler's own registers match them bit for bit and no sum needs an invariant
+  seq_t                        una_q      [NumSessions];
+  seq_t                        pop_seq_q  [NumSessions];
+  len_t                        pop_len_q  [NumSessions];
+  seq_t                        pop_end_q  [NumSessions];
+  logic      [NumSessions-1:0] covered;
+  logic      [NumSessions-1:0] rtx_lost_q;
+  logic      [NumSessions-1:0] rtx_lost_late_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumSessions; s++) begin
+      una_q[s]     <= status[s].snd_una;
+      pop_end_q[s] <= pop_seq_q[s] + seq_t'(pop_len_q[s]);
+    end
+    if (rtx_req_pop) begin
+      pop_seq_q[rtx_req_q.session] <= rtx_req_q.seq;
+      pop_len_q[rtx_req_q.session] <= rtx_req_q.len;
+    end
+  end
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_covered
+    assign covered[s] = $signed(una_q[s] - pop_end_q[s]) >= 0;
+  end
+
   logic      [NumSessions-1:0] lost_late_q;
   logic      [NumSessions-1:0] lost_old_q;
   tx_class_e                   take_cls_q [NumSessions];
@@ -728,11 +763,48 @@ module tx_sched_formal
         lost_old_q[s]  <= lost_late_q[s];
       end
     end
+
+    // The covered bit of cycle n + 1 reflects snd_una of n, and counts from the cycle after the
+    // take, when the scheduler's snd_una register belongs to the decided session
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rtx_lost_q[s]      <= 1'b0;
+        rtx_lost_late_q[s] <= 1'b0;
+      end else if (take_here) begin
+        rtx_lost_q[s]      <= 1'b0;
+        rtx_lost_late_q[s] <= 1'b0;
+      end else begin
+        rtx_lost_q[s]      <= rtx_lost_q[s] || (take_cls_q[s] == CLS_RTX && covered[s]);
+        rtx_lost_late_q[s] <= rtx_lost_q[s];
+      end
+    end
+  end
+
+  // Every resend that leaves the slot without a start is reported two cycles later, and only a
+  // stale one
+  logic [1:0] rtx_drop_q;
+  session_t   rtx_drop_session_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rtx_drop_q            <= '0;
+      rtx_drop_session_q[0] <= '0;
+      rtx_drop_session_q[1] <= '0;
+    end else begin
+      rtx_drop_q            <= {rtx_drop_q[0], drop && slot_rtx_q};
+      rtx_drop_session_q[0] <= slot_session_q;
+      rtx_drop_session_q[1] <= rtx_drop_session_q[0];
+    end
   end
 
   always_comb begin
     if (rst_ni && past_valid_q) begin
+      assert (rtx_withdrawn == rtx_drop_q[1]);
+      assert (!rtx_withdrawn || rtx_withdrawn_session == rtx_drop_session_q[1]);
+      assert (!(rtx_withdrawn && !lost_q[rtx_withdrawn_session]
+                && !rtx_lost_q[rtx_withdrawn_session]));
       assert (!(ord_start && lost_old_q[slot_session_q]));
+      assert (!(ord_start && rtx_lost_late_q[slot_session_q]));
       assert (!(tx_take.valid && (spec_on_q || spec_tail_q[1:0] != '0)
                 && tx_take.session == spec_sess_q));
     end
