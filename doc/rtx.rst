@@ -414,11 +414,13 @@ A popped resend can still wait in the prep slot of the builder. When an ACK
 covers it wholly there, ``yl_tx_sched`` withdraws it and raises
 ``rtx_withdrawn_i`` for one cycle with the session on
 ``rtx_withdrawn_session_i``, instead of a ``tx_note_i``. The unit treats the
-withdrawal exactly as the note of that resend: the session no longer has a
-resend out, so ``rtx_busy_o`` can fall and the hold on reclaim ends, in the
-same cycles as after a note. The walk has already passed the record and goes
-on with the next one, or has ended. Nothing is resent for the withdrawn
-frame, because the record it carried is acknowledged.
+withdrawal as the note of that resend: the session no longer has a resend
+out, so ``rtx_busy_o`` can fall and the hold on reclaim ends, in the same
+cycles as after a note. The walk has already passed the record. If no resend
+of the walk has been noted yet, the walk ends in the cycle of the withdrawal,
+as it does for a withdrawn offer, because the ACK that covered the resend
+restarted the timer. Otherwise it goes on with the next record. Nothing is
+resent for the withdrawn frame.
 
 A speculative frame is a record from the cycle after its commit point. An
 expiry on the ``tick_i`` of cycle t takes the frame into its go-back when the
@@ -525,9 +527,11 @@ predicted by the reference timers, and every predicted one must appear within
    * - ``goback_withdrawn``
      - a go-back whose first resend is held out while an ACK covers every
        record, then withdrawn (``rtx_busy_o`` falls and both records are
-       reclaimed within 100 cycles, nothing is resent), and a go-back of four
-       records whose first resend is withdrawn under an ACK of two, after
-       which the third and fourth are resent
+       reclaimed within 100 cycles, nothing is resent), a go-back of four
+       records whose first resend is withdrawn under an ACK of two (the
+       go-back ends, and the next expiry resends the third and fourth), and
+       one whose second resend is withdrawn after the first was sent (the
+       third and fourth follow in the same go-back)
    * - ``timers_random_*``
      - the random mix with ticks, windows that force probes, duplicate ACKs,
        a reference timer per session and a check of every retransmitted

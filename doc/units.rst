@@ -230,8 +230,9 @@ A retransmission is also withdrawn when ``snd_una`` covers all of it. It is no
 request that stays owed, so yl_tx_sched reports it to yl_rtx on
 ``rtx_withdrawn`` and ``rtx_withdrawn_session`` for one cycle, after the slot
 is freed. yl_rtx treats the report as the note of that resend for
-``rtx_busy`` and the hold on reclaim. yl_tcp_state takes no part, because a
-withdrawn frame carried nothing to the peer.
+``rtx_busy`` and the hold on reclaim, and ends a go-back that has sent
+nothing yet. yl_tcp_state takes no part, because a withdrawn frame carried
+nothing to the peer.
 
 Speculative frame
 -----------------

@@ -116,6 +116,8 @@ module yl_rtx_timers
   tx_desc_t                   desc_q;
   logic                       withdraw;
   logic                       walk_sent_q;
+  logic                       walk_granted_q;
+  logic                       walk_void;
   logic                       wire_own_q;
   logic     [     IndexW-1:0] wire_index_q;
 
@@ -430,16 +432,28 @@ module yl_rtx_timers
   // there, because that ACK restarted the timer.
   assign withdraw = (walk_q == WalkOffer) && !rtx_req_pop_i && !walk_stop && walk_acked;
 
+  // End the walk as well when the scheduler withdraws its resend under an ACK and no resend of
+  // the walk has been sent yet
+  assign walk_void = (walk_q != WalkIdle) && walk_sent_q && !walk_granted_q && rtx_withdrawn_i &&
+                     (rtx_withdrawn_session_i == walk_session_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_q      <= WalkIdle;
-      walk_ptr_q  <= '0;
-      walk_sent_q <= 1'b0;
+      walk_q         <= WalkIdle;
+      walk_ptr_q     <= '0;
+      walk_sent_q    <= 1'b0;
+      walk_granted_q <= 1'b0;
     end else begin
       if (walk_q == WalkIdle) begin
         walk_sent_q <= 1'b0;
       end else if ((walk_q == WalkOffer) && rtx_req_pop_i) begin
         walk_sent_q <= 1'b1;
+      end
+      if (walk_q == WalkIdle) begin
+        walk_granted_q <= 1'b0;
+      end else if (walk_sent_q && tx_note_i.valid && (tx_note_i.cls == CLS_RTX) &&
+                   (tx_note_i.session == walk_session_q)) begin
+        walk_granted_q <= 1'b1;
       end
       unique case (walk_q)
         WalkIdle: begin
@@ -474,6 +488,9 @@ module yl_rtx_timers
         end
         default:   walk_q <= WalkIdle;
       endcase
+      if (walk_void) begin
+        walk_q <= WalkIdle;
+      end
     end
   end
 
@@ -568,6 +585,7 @@ module yl_rtx_timers
                            cfg_i.rcv_wscale, cfg_i.ip_ttl, cfg_i.resv_limit};
 
   `YL_ASSERT(a_pop_offered, rtx_req_pop_i |-> rtx_req_valid_o, clk_i, rst_ni)
+  `YL_ASSERT(a_void_no_pop, walk_void |-> !rtx_req_pop_i, clk_i, rst_ni)
   `YL_ASSERT(
       a_one_on_wire,
       (rtx_req_pop_i && rtx_req_valid_o) |-> (!on_wire_q[walk_session_q] || done_hit[walk_session_q]),

@@ -2176,7 +2176,8 @@ package tb_rtx_pkg;
       ack_all_and_settle();
     endtask
 
-    // A resend withdrawn under an ACK counts as sent for the busy bit, the hold and the walk
+    // A resend withdrawn under an ACK counts as noted for the busy bit and the hold, and ends a
+    // go-back that has sent nothing yet
     task automatic test_goback_withdrawn();
       int s;
       longint at_tick;
@@ -2191,16 +2192,7 @@ package tb_rtx_pkg;
       ing_job_session = '{s, s};
       ing_job_len = '{300, 400};
       drain();
-      rtx_hold = 1;
-      rtx_note_hold = 1;
-      tick_period = 10;
-      wait_tmr(s, TMR_RTO, 1000, at_tick);
-      tick_period = 0;
-      rtx_log.delete();
-      while (!vif.rtx_req_valid) cycle();
-      rtx_hold = 0;
-      while (rtx_session != s) cycle();
-      rtx_hold = 1;
+      start_goback(s, 1);
       ack_to(s, model.nxt[s]);
       run_for(80);
       if (vif.rec_free[s] != (RECORD_W + 1)'(NUM_RECORDS - 2)) begin
@@ -2227,13 +2219,83 @@ package tb_rtx_pkg;
       run_for(20);
       if (rtx_log.size() != 1) fail("a record was resent after the withdrawal");
 
-      // A go-back of four records goes on after a withdrawal, past the records the ACK covers
+      // A go-back whose first resend is withdrawn under an ACK of two records ends there,
+      // because that ACK restarted the timer, and the next expiry resends the other two
       s = 12;
       ing_job_session = '{s, s, s, s};
       ing_job_len = '{200, 300, 400, 500};
       drain();
-      rtx_hold = 1;
+      third = model.recs[s][2].seq;
+      fourth = model.recs[s][3].seq;
+      start_goback(s, 1);
+      ack_to(s, model.recs[s][1].end_seq());
+      run_for(40);
+      if (!room_from(s, 0)) fail("a record was reclaimed while its resend waited");
+      rtx_withdraw_due = 1;
+      cycle();
+      wait_room(s, 2, 100, "withdrawn first resend of a go-back");
+      rtx_note_hold = 0;
+      rtx_hold = 0;
+      start = now;
+      while (vif.rtx_busy[s] || vif.rtx_req_valid) begin
+        cycle();
+        if (now - start > 20) fail("the go-back went on after its only resend was withdrawn");
+      end
+      run_for(40);
+      if (rtx_log.size() != 1) fail("a record was resent after the withdrawn first resend");
+      tick_period = 10;
+      wait_tmr(s, TMR_RTO, 1000, at_tick);
+      tick_period = 0;
+      wait_rtx_idle(s, 1000);
+      if (rtx_log.size() != 3 || rtx_log[1].seq != third || rtx_log[2].seq != fourth) begin
+        fail("the next expiry did not resend the third and fourth records");
+      end
+      $display("[%0t] go-back ended at its withdrawn first resend, the next RTO resent 2 records",
+               $time);
+      cycle();
+      ack_to(s, model.nxt[s]);
+      run_for(50);
+
+      // A go-back whose first resend went out goes on past a withdrawn second one
+      s = 13;
+      ing_job_session = '{s, s, s, s};
+      ing_job_len = '{200, 300, 400, 500};
+      drain();
+      third = model.recs[s][2].seq;
+      fourth = model.recs[s][3].seq;
+      start_goback(s, 0);
+      while (rtx_session >= 0) cycle();
       rtx_note_hold = 1;
+      rtx_hold = 0;
+      while (rtx_session != s) cycle();
+      rtx_hold = 1;
+      if (rtx_log.size() != 2) fail("the second resend was not popped");
+      ack_to(s, model.recs[s][1].end_seq());
+      run_for(40);
+      rtx_withdraw_due = 1;
+      cycle();
+      wait_room(s, 2, 100, "withdrawn second resend of a go-back");
+      if (!vif.rtx_busy[s]) fail("the go-back ended with two records to go");
+      rtx_note_hold = 0;
+      rtx_hold = 0;
+      wait_rtx_idle(s, 1000);
+      if (rtx_log.size() != 4 || rtx_log[2].seq != third || rtx_log[3].seq != fourth) begin
+        fail("the go-back did not resend the third and fourth records after the withdrawal");
+      end
+      $display("[%0t] go-back with its first resend out resent records 3 and 4 after a withdrawal",
+               $time);
+      cycle();
+      ack_to(s, model.nxt[s]);
+      drain();
+      ack_all_and_settle();
+    endtask
+
+    // Expire the timer of one session and let the first resend of its go-back be popped, with
+    // its note held when asked and no further pop
+    task automatic start_goback(int s, bit hold_note);
+      longint at_tick;
+      rtx_hold = 1;
+      rtx_note_hold = hold_note;
       tick_period = 10;
       wait_tmr(s, TMR_RTO, 1000, at_tick);
       tick_period = 0;
@@ -2242,26 +2304,6 @@ package tb_rtx_pkg;
       rtx_hold = 0;
       while (rtx_session != s) cycle();
       rtx_hold = 1;
-      third = model.recs[s][2].seq;
-      fourth = model.recs[s][3].seq;
-      ack_to(s, model.recs[s][1].end_seq());
-      run_for(40);
-      if (!room_from(s, 0)) fail("a record was reclaimed while its resend waited");
-      rtx_withdraw_due = 1;
-      cycle();
-      wait_room(s, 2, 100, "withdrawn resend of a go-back");
-      if (!vif.rtx_busy[s]) fail("the go-back ended with two records to go");
-      rtx_note_hold = 0;
-      rtx_hold = 0;
-      wait_rtx_idle(s, 1000);
-      if (rtx_log.size() != 3 || rtx_log[1].seq != third || rtx_log[2].seq != fourth) begin
-        fail("the go-back did not resend the third and fourth records after the withdrawal");
-      end
-      $display("[%0t] go-back resent records 3 and 4 after the withdrawn first", $time);
-      cycle();
-      ack_to(s, model.nxt[s]);
-      drain();
-      ack_all_and_settle();
     endtask
 
     task automatic run();
