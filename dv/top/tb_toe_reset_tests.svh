@@ -1186,17 +1186,24 @@ task automatic register_write_strobe(bit [15:0] addr, bit [31:0] data, bit [3:0]
 endtask
 
 // An /E/ in the payload, so that the frame still matches its session and owes an ACK. The bad segment
-// may end on m_rx before the frame does, so its payload and ACK are expected before it is sent.
+// may end on m_rx before the frame does, so its payload is expected before it is sent. The ACK is
+// owed from the cycle of the /E/, where the receiver ends the frame.
 function void register_error_frame(toe_session s);
-  yl_frame f;
-  int      header;
+  yl_frame   f;
+  yl_rx_item item;
+  int        header;
   f = env.peer_frame(s, TCP_ACK | TCP_PSH, s.peer_snd_nxt, s.peer_rcv_nxt);
   f.payload = env.random_bytes($urandom_range(200, 32));
   header = 54 + 4 * s.vlan_en;
   env.expect_payload(s, f, 0, 1, 1, "/E/ in the payload");
-  env.owe_ack(s, now_cycle());
-  void'(env.send_frame(f, -1, RX_ERROR_CHAR, header + $urandom_range(f.payload.size() - 1), 0,
-                       $urandom_range(4)));
+  item = env.send_frame(f, -1, RX_ERROR_CHAR, header + $urandom_range(f.payload.size() - 1), 0,
+                        $urandom_range(4));
+  fork
+    begin
+      wait (item.fcs_cycle >= 0);
+      env.owe_ack(s, item.fcs_cycle);
+    end
+  join_none
   env.rx_drop_expect[RXDROP_ERROR]++;
 endfunction
 
