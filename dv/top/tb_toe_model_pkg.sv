@@ -346,6 +346,7 @@ package tb_toe_model_pkg;
     toe_wire_frame queue[$];
     longint      last_due[NUM_SESSIONS];
     int unsigned payload_held;
+    int unsigned drop_data[NUM_SESSIONS];
 
     // Statistics
     int unsigned frames;
@@ -371,6 +372,13 @@ package tb_toe_model_pkg;
     function void push(yl_frame frame, int unsigned session, longint now);
       toe_wire_frame item;
       frames++;
+
+      // Lose the next data frames of a session on request, ahead of the random draws
+      if (drop_data[session] != 0 && frame.payload.size() != 0) begin
+        drop_data[session]--;
+        lost++;
+        return;
+      end
       if ($urandom_range(99) < loss_percent) begin
         lost++;
         return;

@@ -141,27 +141,83 @@ task automatic peer_close_window(toe_session s);
   probes = s.link.probes_answered;
   zeros  = s.link.zero_windows;
   start  = now_cycle();
-  while ((s.link.probes_answered < probes + 2 || s.link.zero_windows == zeros) && now_cycle() - start < 10000)
+  while ((s.link.probes_answered < probes + 2 || s.link.zero_windows == zeros) && now_cycle() - start < 20000)
   begin
     bit fits;
-    fits = 0;
-    if (env.orders.pending.num() == 0 && s.queued_bytes == 0 && s.next_unsent == s.segments.size())
-      peer_room(s, s.eff_mss, fits);
-    if (fits) begin
-      int usable;
+    bit waiting;
+    int peer_space;
+    peer_space = int'(s.link.right_edge - s.snd_nxt);
 
-      // An order of exactly the usable window leaves a zero window behind it. The engine may see a
-      // wider window than the peer offers (snd_una moved with the window left as it was), so take the smaller.
-      usable = int'(s.right_edge - s.snd_nxt);
-      if (int'(s.link.right_edge - s.snd_nxt) < usable) usable = int'(s.link.right_edge - s.snd_nxt);
-      if (usable > 0) env.queue_order(s.index, (usable > int'(s.eff_mss)) ? s.eff_mss : usable);
-      else env.queue_order(s.index, $urandom_range(s.eff_mss, 1));
+    // Let the application read while the peer's window is open but too short for the waiting segment
+    waiting = s.queued_bytes != 0 || s.next_unsent != s.segments.size();
+    s.link.stall_hold = !(s.next_unsent < s.segments.size() && peer_space > 0 &&
+                          peer_space < int'(s.segments[s.next_unsent].data.size()));
+
+    fits = 0;
+    if (env.orders.pending.num() == 0 && !waiting) begin
+      peer_room(s, s.eff_mss, fits);
+      peer_space = int'(s.link.right_edge - s.snd_nxt);
+    end
+    if (fits && peer_space <= 0) begin
+      // A closed window with an order waiting makes the engine probe
+      env.queue_order(s.index, $urandom_range(s.eff_mss, 1));
+    end else if (fits && s.peer_rcv_nxt == s.snd_nxt && s.link.ack_due < 0) begin
+      int length;
+
+      // Fill the peer's window exactly, from the edge of its last ACK. The peer rounds a scaled
+      // window up, so an edge taken while bytes are in flight or unacknowledged moves on, and so
+      // does an edge that a shorter order leaves partly open. An engine that still sees a smaller
+      // window holds the segment and probes for the window.
+      length = (peer_space > int'(s.eff_mss)) ? s.eff_mss : peer_space;
+      env.queue_order(s.index, length);
     end
     @(posedge env.misc.clk);
   end
   env.note($sformatf("session %0d: window closed, %0d zero windows advertised and %0d probes answered while the application stalled",
                      s.index, s.link.zero_windows - zeros, s.link.probes_answered - probes));
   s.link.stall_hold = 0;
+endtask
+
+// Lose one data segment to the peer, so that the segments behind it draw three duplicate ACKs
+task automatic peer_fast_retransmit(toe_session s);
+  longint      start;
+  int unsigned fast;
+  int          room;
+  int unsigned length;
+
+  // Settle the session over a clean link, with the peer's buffer read
+  env.to_peer.quiet();
+  env.to_engine.quiet();
+  s.link.stall_percent = 0;
+  s.link.stall_hold    = 0;
+  s.link.stall_until   = -1;
+  start = now_cycle();
+  forever begin
+    room = int'(s.right_edge - s.snd_nxt);
+    if (int'(s.link.right_edge - s.snd_nxt) < room) room = int'(s.link.right_edge - s.snd_nxt);
+    if (peer_session_quiet(s) && env.link_idle() && env.orders.pending.num() == 0 && !env.orders.busy &&
+        s.peer_outbox.size() == 0 && s.link.unacked.size() == 0 && s.link.unread == 0 && s.link.ack_due < 0 &&
+        room >= 5)
+      break;
+    if (now_cycle() - start > 100000) begin
+      env.error($sformatf("session %0d: not settled for a fast retransmission after 100000 cycles", s.index));
+      return;
+    end
+    @(posedge env.misc.clk);
+  end
+
+  // Five segments inside the window, the first of them lost
+  fast   = s.fast_rtx_frames;
+  length = room / 5;
+  if (length > 200) length = 200;
+  env.to_peer.drop_data[s.index] = 1;
+  repeat (5) peer_order(s, length);
+
+  start = now_cycle();
+  while (s.fast_rtx_frames == fast && now_cycle() - start < 20000) @(posedge env.misc.clk);
+  env.to_peer.drop_data[s.index] = 0;
+  env.note($sformatf("session %0d: %0d fast retransmissions after one of five %0d-byte segments was lost",
+                     s.index, s.fast_rtx_frames - fast, length));
 endtask
 
 // Drain: no more loss, every retransmission completes and both streams are whole
@@ -243,6 +299,20 @@ function int unsigned order_total(int unsigned picked[$], int unsigned order_byt
   int unsigned total;
   total = 0;
   foreach (picked[i]) total += order_bytes[picked[i]];
+  return total;
+endfunction
+
+function int unsigned peer_total_zero_windows(int unsigned picked[$]);
+  int unsigned total;
+  total = 0;
+  foreach (picked[i]) total += env.sessions[picked[i]].link.zero_windows;
+  return total;
+endfunction
+
+function int unsigned peer_total_fast_resends(int unsigned picked[$]);
+  int unsigned total;
+  total = 0;
+  foreach (picked[i]) total += env.sessions[picked[i]].fast_rtx_frames;
   return total;
 endfunction
 
@@ -366,6 +436,16 @@ task automatic peer_lossy(int unsigned profile);
                          sent_bytes, acked_bytes, env.to_peer.lost, env.to_engine.lost,
                          env.cover_hits.exists("tx data resent") ? env.cover_hits["tx data resent"] : 0));
     end
+  end
+
+  // Drive a zero window and a fast retransmission where the random traffic gave none
+  if (peer_total_zero_windows(picked) == 0) begin
+    phase("close a window, since none was advertised");
+    peer_close_window(env.sessions[picked[0]]);
+  end
+  if (peer_total_fast_resends(picked) == 0) begin
+    phase("lose a segment ahead of four, since the engine made no fast retransmission");
+    peer_fast_retransmit(env.sessions[picked[0]]);
   end
 
   phase("drain with a clean link");
