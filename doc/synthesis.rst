@@ -711,13 +711,13 @@ same in both.
      - 29 min, 1.1 GB
      - ``make unit_place UNIT=yl_rtx_records``
    * - ``yl_tx_sched``
-     - 14,519
-     - 680
+     - 17,879
+     - 751
      - 0
-     - 1,452
-     - +249.2 ps
-     - ead7298
-     - 52 min, 0.8 GB
+     - 1,757
+     - +201.6 ps
+     - f05bc56
+     - 14 min, 0.9 GB
      - ``make unit_place UNIT=yl_tx_sched``
    * - ``yl_spec_late``
      - 19,938
@@ -729,22 +729,22 @@ same in both.
      - see below
      - ``make unit_place UNIT=yl_spec_late``
    * - ``yl_rtx_timers``
-     - 36,036
-     - 2,352
+     - 33,467
+     - 2,353
      - 0
-     - 4,228
-     - +27.6 ps
-     - 4d698ec
-     - 39 min, 0.9 GB
+     - 3,998
+     - +127.7 ps
+     - f05bc56
+     - 14 min, 0.9 GB
      - ``make unit_place UNIT=yl_rtx_timers``
    * - ``yl_tcp_state``
-     - 102,441
-     - 12,975
+     - 104,862
+     - 13,167
      - 0
-     - 13,776
-     - +84.0 ps
-     - db72c5a
-     - 2 h 19 min, 2.1 GB
+     - 14,097
+     - +41.4 ps
+     - c007b58
+     - 1 h 8 min, 2.2 GB
      - ``make unit_place UNIT=yl_tcp_state UNIT_SESSIONS=32``
    * - ``yl_rtx_banks``
      - 70,475
@@ -783,13 +783,13 @@ same in both.
      - 12 min, 0.8 GB
      - ``make unit_place UNIT=yl_host_ingress``
    * - ``yl_spec_build``
-     - 17,754
+     - 17,839
      - 2,825
      - 0
-     - 2,388
-     - +825.5 ps
-     - 4d698ec
-     - 7 min, 0.6 GB
+     - 2,394
+     - +769.8 ps
+     - f05bc56
+     - 6 min, 0.7 GB
      - ``make unit_place UNIT=yl_spec_build``
    * - ``yl_spec_tpl``
      - 14,490
@@ -829,21 +829,20 @@ same in both.
      - ``make unit_place UNIT=yl_host_regs``
 
 Every unit placed but ``yl_rtx_banks`` meets setup at WC after global
-placement. The worst path of each other unit starts at an input that drives logic in its arrival cycle:
-``rx_word_i`` into ``rx_evt_o`` of ``yl_rx_parse`` (+261.4 ps), ``kill_i``
-through to the output ``rtx_req_pop_o`` of ``yl_tx_sched`` (+249.2 ps, with
-+399.0 ps for the worst path into a flop, ``spec_i`` to ``answer_seq_q``),
-``bind_field_i`` into ``fix_q`` of ``yl_spec_late`` (+168.7 ps),
-``ord_commit_i`` into ``bank_free_o`` of ``yl_rtx_records`` (+605.8 ps), and
-``status_i`` through the timer step into ``count_q`` of ``yl_rtx_timers``
-(+27.6 ps), and ``tx_note_i`` through one session's usable window subtract
-into ``avail_q`` of ``yl_tcp_state`` (+84.0 ps). The figure of ``yl_spec_late`` is read from the global placement
-of its ``make pnr`` run, which uses the same config.
+placement. The worst path of each other unit starts at an input that drives
+logic in its arrival cycle: ``rx_word_i`` into ``rx_evt_o`` of
+``yl_rx_parse`` (+261.4 ps), ``kill_i`` through to the output
+``rtx_req_pop_o`` of ``yl_tx_sched`` (+201.6 ps, with +372.4 ps for the worst
+path into a flop, ``kill_i`` to ``sel_q``), ``bind_field_i`` into ``fix_q``
+of ``yl_spec_late`` (+168.7 ps), ``ord_commit_i`` into ``bank_free_o`` of
+``yl_rtx_records`` (+605.8 ps), ``cmd_i`` into ``rto_q`` of
+``yl_rtx_timers`` (+127.7 ps), and ``cmd_i`` into the published state
+registers of ``yl_tcp_state`` (+41.4 ps). The figure of ``yl_spec_late`` is
+read from the global placement of its ``make pnr`` run, which uses the same
+config.
 
 ``yl_rtx_timers`` has 4,656 pins, more than the 4,304 slots of a 40 % die at
-the default pin spacing, so its config places them one track apart. Its
-placement read the RTL from before the timer step was decoded once per
-session, and the present RTL may synthesize to a different netlist.
+the default pin spacing, so its config places them one track apart.
 
 ``yl_rtx_banks`` holds the 32 bank macros of 1,404 µm² each on a 365 µm die.
 Its worst paths (total negative slack −134,229 ps) run from ``done_o`` of
@@ -872,17 +871,16 @@ gives every input the top's input delay of 470.6 ps, also ``init_i`` and
 
 ``yl_tcp_state`` was restructured so that no input selects a session through
 a wide multiplexer ahead of an add (see :doc:`tcp_state`). ``make unit_place
-UNIT=yl_tcp_state UNIT_SESSIONS=32`` on commit db72c5a synthesizes it to 102,441 cells, of
-which 12,975 are flip-flops, in 13,776 µm², and places it on a 236 µm die
-(25 % utilization, pins one track apart). The worst WC setup slack after
-global placement is +84.0 ps with no failing endpoint, so the unit meets
-setup. The worst path runs from ``tx_note_i`` through one session's usable
-window subtract into ``avail_q``, and the next from ``spec_commit_i`` through
-the send note decode into ``fetch_q`` (+116.3 ps). The run took 2 h 19 min
-on three cores of a loaded machine, 77 min of it in global placement, whose
-routability loop ended at a weighted routing congestion of 1.085 with a peak
-of 2.1 GB. The RTL before the restructuring placed at −216.9 ps on a 246 µm
-die.
+UNIT=yl_tcp_state UNIT_SESSIONS=32`` on commit c007b58, whose RTL of the unit
+differs from this release only in the place of two declarations, synthesizes
+it to 104,862 cells, of which 13,167 are flip-flops, in 14,097 µm², and
+places it on a 239 µm die (25 % utilization, pins one track apart). The worst
+WC setup slack after global placement is +41.4 ps with no failing endpoint,
+so the unit meets setup. The worst paths run from ``cmd_i`` into the
+published state registers. The run took 1 h 8 min on three cores of a loaded
+machine, 36 min of it in global placement, whose routability loop ended at a
+weighted routing congestion of 1.065 with a peak of 2.2 GB. The RTL before
+the restructuring placed at −216.9 ps on a 246 µm die.
 
 Reclaim hold path
 ~~~~~~~~~~~~~~~~~

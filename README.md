@@ -116,7 +116,7 @@ JOBS=2`).
 | `make mutant-proofs` | runs the eqy proofs of the surviving mutants listed in `dv/mutants/equivalent.txt` |
 | `make model` | runs the Murphi models in `model/` (needs rumur, not in CI) |
 | `make synth` | ASAP7 synthesis of the whole design and timing at both corners (needs the OpenROAD flow, not in CI) |
-| `make unit_place UNIT=<unit>` | places one unit at 32 sessions on 3 cores and reports its WC setup slack after global placement, working in `UNIT_WORK` (default `/tmp/yl_unit/<unit>`) (not in CI) |
+| `make unit_place UNIT=<unit>` | places one unit at 32 sessions (`yl_tcp_state` and `yl_rtx_banks` at `UNIT_SESSIONS`, 8 unless set) on 3 cores and reports its WC setup slack after global placement, working in `UNIT_WORK` (default `/tmp/yl_unit/<unit>`) (not in CI) |
 | `make pnr` | layout sign-off: takes all 17 units one at a time through the OpenROAD flow to detailed route from `syn/unit/config.mk` and `syn/unit/unit.sdc`, `yl_tcp_state` and `yl_rtx_banks` at 8 sessions, checks routed nets, router DRC, the reports and setup and hold slack at WC and BC, then runs `make gate`, so run `make synth` and `make pnr_top` first; a `PNR_UNITS` that leaves out a unit makes a partial run, which fails (not in CI) |
 | `make pnr_top` | takes the whole top with `TOP_SESSIONS` sessions (2 by default) through the same flow and checks, from `syn/top/config.mk` and `syn/constraint.sdc` (not in CI) |
 | `make gate` | simulates the routed `yl_mac_tx` and the synthesized top in Icarus from an unknown state, then runs one session through the RTL and through the reduced top's netlist; needs Icarus Verilog and the netlists of `make synth`, `make pnr` (for `yl_mac_tx`) and `make pnr_top` or its synthesis (not in CI) |
@@ -143,11 +143,11 @@ The user guide starts at `doc/index.rst`.
 
 ## Measured results
 
-This is release 1.0. The ID register reads 0x594C0100 (block code 0x594C,
-version 1.0), and `unit/regs` and `unit/host` read it. The simulation,
-coverage, formal, mutant and synthesis figures are of the RTL of this
-release. Layout is not closed: `make pnr` does not pass and the whole top is
-not laid out (see known issues).
+This tree is release 1.0 with fixes to the send port, and the ID register
+still reads 0x594C0100 (block code 0x594C, version 1.0), which `unit/regs`
+and `unit/host` check. The figures are of the RTL of this tree, except where
+a row names another commit. Layout is not closed: `make pnr` does not pass
+and the whole top is not laid out (see known issues).
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -172,7 +172,7 @@ not laid out (see known issues).
 | `.ci/run` from a clean clone with an empty HOME on two cores | under 60 minutes | not met after two attempts: 80 minutes (79 min 56 s, tests 17 min, mutants 60 min), passing, with the other six cores running layout jobs; the first attempt, on commit 0ff771f, took 75 minutes and failed on an eqy proof time-out since fixed | `.ci/run` under `taskset -c 0,1` |
 | clock, 425 MHz (2.353 ns), whole design before placement | no negative slack | setup +579.7 ps (WC, `yl_rtx_timers` walk through the reclaim hold into `pop_q` of `yl_rtx_records`), +1272.2 ps (BC); hold -18.9 ps on 80 endpoints (WC) and -10.0 ps on 208 (BC), input-to-flop paths before hold repair | `make synth` |
 | size at 32 sessions | | 449,553 cells, 53,474 flip-flops (34,082 with reset), 45 memory macros, 110,076 µm² | `make synth` |
-| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +249.2 ps, `yl_rtx_records` +605.8 ps, `yl_rtx_timers` +27.6 ps, `yl_spec_late` +140.8 ps, `yl_tcp_state` +84.0 ps, `yl_spec_build` +825.5 ps, `yl_spec_tpl` +920.5 ps, `yl_spec_arm` +210.3 ps, `yl_host_ingress` +362.5 ps, `yl_host_egress` +1154.5 ps, `yl_host_events` +603.7 ps, `yl_spec_hdr` +913.7 ps, `yl_host_regs` +436.3 ps; `yl_rtx_banks` -1262.1 ps (see known issues) | `make unit_place` |
+| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +201.6 ps, `yl_rtx_records` +605.8 ps, `yl_rtx_timers` +127.7 ps, `yl_spec_late` +140.8 ps, `yl_tcp_state` +41.4 ps, `yl_spec_build` +769.8 ps, `yl_spec_tpl` +920.5 ps, `yl_spec_arm` +210.3 ps, `yl_host_ingress` +362.5 ps, `yl_host_egress` +1154.5 ps, `yl_host_events` +603.7 ps, `yl_spec_hdr` +913.7 ps, `yl_host_regs` +436.3 ps; `yl_rtx_banks` -1262.1 ps (see known issues) | `make unit_place` |
 | `yl_mac_tx` and `yl_mac_rx` alone, routed, port budget on `clk_io` | every net routed, no router DRC, no negative slack at WC and BC | not met: `yl_mac_tx` 4,962 nets, 0 DRC, setup +874.5 / +1348.1 ps, hold +35.5 / -14.7 ps (WC / BC); `yl_mac_rx` 4,955 nets, 0 DRC, setup +1054.7 / +1601.2 ps, hold +10.8 / -15.0 ps; hold fails at BC on flop-to-output paths | `make pnr` |
 | `yl_mac_tx` and `yl_mac_rx` alone, routed (older RTL, port budget on the ideal clock) | as above | `yl_mac_tx`: 5,338 nets, 0 DRC, setup +1033.5 / +1294.5 ps, hold +25.9 / +7.5 ps (WC / BC); `yl_mac_rx`: 5,363 nets, 0 DRC, setup +891.9 / +1666.3 ps, hold +38.2 / +5.8 ps | `make pnr` |
 | `yl_spec_late` alone, routed | as above | not met: 22,528 cells, 23,394 nets routed, 0 DRC, setup +105.5 / +976.5 ps, hold +29.7 / -7.4 ps (WC / BC); hold fails at BC on flop-to-output paths | `make pnr` |
@@ -187,13 +187,16 @@ data pins only, before placement and without wire load.
 
 Each line is a failing case, a missed target or a feature not yet built.
 
-- `make pnr` does not pass. `yl_spec_late` (second attempt), `yl_mac_tx`
-  and `yl_mac_rx`, routed at 32 sessions with the port budget on `clk_io`,
-  have every net routed, 0 DRC, and setup and WC hold met, but fail hold at
-  BC on flop-to-output paths by 7.4 ps, 14.7 ps and 15.0 ps, because the BC
+- `make pnr` does not pass. It takes all 17 units, `yl_tcp_state` and
+  `yl_rtx_banks` at 8 sessions. `yl_spec_late`, `yl_mac_tx` and
+  `yl_mac_rx`, routed at 32 sessions with the port budget on `clk_io`, have
+  every net routed and 0 DRC, and meet setup and WC hold, but fail hold at BC
+  on flop-to-output paths by 7.4 ps, 14.7 ps and 15.0 ps, because the BC
   clock tree reaches the output flops up to 30 ps before the 150 ps that the
-  SDC gives `clk_io` at both corners. No other unit is routed at 32
-  sessions.
+  SDC gives `clk_io` at both corners. The other 14 units have not been
+  routed, so the layout sign-off has never been run whole. The logic of
+  `yl_toe` and `yl_spec_tx` between the units is laid out only in the whole
+  top, which has not been laid out.
 - The whole top is not laid out at any session count, after two attempts. At
   2 sessions it synthesizes to 163,736 cells, and to 121,883 with the writer
   queues, the commit queue, the receive event FIFO, the templates and the
@@ -206,9 +209,9 @@ Each line is a failing case, a missed target or a feature not yet built.
   through select buffer trees into the write data pins of the bank macros,
   whose last gate drives a long wire with about 1 ns of slew. The run stops
   before the flow's resizing step, and the unit has been placed once.
-- `yl_tcp_state` meets setup after global placement by +84.0 ps on a
-  congested die (routing congestion 1.085 at the end of global placement),
-  and has not been routed.
+- `yl_tcp_state` meets setup after global placement at 32 sessions by
+  +41.4 ps on a congested die (routing congestion 1.065 at the end of global
+  placement), and has not been routed.
 - The SDC gives the clock tree 150 ps of insertion delay at both corners.
   The tree built for `yl_spec_late` has 190 to 229 ps at WC and 120 to 150
   ps at BC, so input-to-flop hold at WC is met with buffers that make up the
@@ -266,3 +269,20 @@ Each line is a failing case, a missed target or a feature not yet built.
   compare stage, whose cycle order the fetch stage keeps.
 - A template write takes about 24 cycles before its response, because the
   stored sums are recomputed from the whole template.
+- The TCP analysis of the eight reset tests (`reset_mid_traffic` and the
+  seven `reset_*` variants) and of `first_cycle_after_reset` allows the
+  retransmission, out_of_order and reused_ports flags, and lost_segment and
+  spurious_retransmission in `first_cycle_after_reset`, because each capture
+  spans a reset after which the sessions reopen with the same ISS on the same
+  ports, and the check cannot tell where the reset was
+  (`dv/top/tcp_analysis_allowed.txt`).
+- A sweep of the lossy-peer tests over 12 seed offsets each, beyond the
+  listed ones, fails on seeds that `make test` does not run: an
+  ORDER_DROPPED event with reason ROOM where the session model expects none
+  (`peer_lossy_a` at offset 402 and `peer_lossy_b` at 510, and on the RTL
+  of commit d847e3f, before the send-port fixes, at a 407, b 511 and c 609),
+  and a resend that the model sees before any RTO or third duplicate ACK
+  (a 407, b 508, b 510 and c 614, and on d847e3f at b 504 and b 508 to
+  510).
+  Neither has been diagnosed, so it is not known whether the engine or the
+  model is wrong.
