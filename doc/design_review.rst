@@ -501,3 +501,84 @@ Code review
      - The assertion asks for the session's commit with the same sequence
        number in every case. A planted fault in a scratch copy trips it.
      - ``top/kill_commit_point_abort`` and the other kill tests
+   * - C-40
+     - A SYN-ACK applied between the control pick and the descriptor build
+       leaves a SYN decided for an ESTABLISHED session, built with
+       ``snd_una`` = ISS + 1. Its note moves ``snd_nxt`` past the commit tail,
+       and every later segment is one byte ahead of the peer.
+     - protocol violation
+     - A SYN takes its sequence from the configured ISS, only the first SYN
+       since OPEN moves ``snd_nxt``, and a decided SYN no longer owed is
+       withdrawn before its start.
+     - ``top/syn_ack_at_rto_tick``, ``unit/tx/sched`` ``sched_recheck``,
+       ``unit/tcp_state`` ``syn_after_data``, ``tcp_seq``
+   * - C-41
+     - The note of a pure ACK copied the request toggle of its own cycle into
+       the done toggle, so an answer raised after the frame was taken (a
+       duplicate ACK, a challenge ACK) was cleared without a frame.
+     - protocol violation
+     - The scheduler reports each take, and the state unit keeps a per-kind
+       bit for requests raised from the take on, which stay owed after the
+       note.
+     - ``top/answers_while_ack_waits``, ``unit/tcp_state``
+       ``ack_after_take`` and ``control_after_take``
+   * - C-42
+     - A pure ACK decided while its session is armed but not reserved reaches
+       the prep slot after the speculative frame has started, and follows it
+       with the sequence number from before the commit point. With the COMMIT
+       one cycle after the speculative start, a decision also picks the
+       session while its frame is in flight.
+     - protocol violation
+     - A frame of a session whose speculative frame started after the
+       decision is withdrawn, and a pick of the session whose speculative
+       frame started in the cycle before is dropped at the decision.
+     - ``top/pure_ack_around_commit``, ``unit/tx/sched`` ``sched_recheck``,
+       ``tx_sched``
+   * - C-43
+     - A data segment decided before the peer closed its window waits in the
+       prep slot through another session's reservation and is sent at the
+       lapse into the closed window.
+     - protocol violation
+     - A decided data frame is withdrawn when its session's data request
+       falls.
+     - ``top/window_closed_in_reservation``, ``unit/tx/sched``
+       ``sched_recheck``
+   * - C-44
+     - A FIN resend requested at an RTO expiry stays owed in FIN_WAIT_2 and
+       TIME_WAIT and is sent after its ACK.
+     - protocol violation
+     - A FIN resend is owed only while the FIN is unacknowledged, the ACK of
+       the FIN withdraws the request, and a decided FIN no longer owed is
+       withdrawn.
+     - ``top/fin_acked_during_go_back``, ``unit/tcp_state`` ``fin_acked``
+   * - C-45
+     - A resend held in the prep slot through a reservation is sent although
+       an ACK covered it wholly, and a withdrawal without a note would have
+       left ``rtx_busy`` set.
+     - spec mismatch
+     - A covered resend is withdrawn and reported on ``rtx_withdrawn``, which
+       the retransmit unit treats as the resend's note, and a go-back whose
+       resends were all withdrawn ends.
+     - ``top/covered_resend_in_reservation``, ``unit/tx``, ``unit/rtx``,
+       ``tx_sched``
+   * - C-46
+     - ``make pnr`` took five of the seventeen units by default and passed a
+       partial run.
+     - sign-off gap
+     - It takes every unit, the two over 60,000 cells at 8 sessions, and
+       fails a partial run or a missing report.
+     - ``make pnr``
+   * - C-47
+     - ``make elab`` could not fail on an undriven variable, because the
+       front end reads one as an x constant, which the zero fill removed.
+     - check gap
+     - slang and Verilator, with ``SYNTHESIS`` defined, fail on a variable,
+       net or bit that synthesis leaves undriven.
+     - ``make elab``
+   * - C-48
+     - The TCP analysis flags of tshark were printed and never failed a
+       test.
+     - check gap
+     - The merged capture of both directions fails on any flag that the test
+       does not list with a reason, and tests with a lossless peer list none.
+     - ``make test`` (post check of every top-level test)
