@@ -447,10 +447,11 @@ later and resends whatever is outstanding then.
 
 ``rtx_busy_o[s]`` is high from the cycle after the expiry or duplicate ACK
 until the walk has ended and ``tx_note_i`` of class ``CLS_RTX`` or
-``rtx_withdrawn_i`` has reported the last frame it handed out. Reclaim does not follow this bit. It pops the
-records that the walk has passed and that are not on the wire (see
-Reclaim), so no record is reclaimed while its retransmission is granted or on
-the wire, and an ACK during the go-back frees room before the go-back ends.
+``rtx_withdrawn_i`` has reported the last frame it handed out. Reclaim does
+not follow this bit. It pops the records that the walk has passed and that are
+not on the wire (see Reclaim), so no record is reclaimed while its
+retransmission is granted or on the wire, and an ACK during the go-back frees
+room before the go-back ends.
 
 ``wnd_refused_i`` comes from ``yl_tcp_state``, which records an ARM refused
 with ``REFUSE_WINDOW`` until ``snd_wnd`` changes (see :doc:`tcp_state`).
@@ -459,19 +460,17 @@ Verification
 ------------
 
 The unit testbench in ``dv/unit/rtx`` keeps its own byte array of every bank,
-a list of the segments of every session and a reference timer per session.
-It checks every line returned by a transmit read against the bytes of every
-segment that is sent and not fully acknowledged, and of the segment being
-sent or retransmitted. Each cycle, ``bank_free_o`` and ``rec_free_o`` must
-match the model with some number of reclaimed records between none and all
+a list of the segments of every session and a reference timer per session. It
+checks every line returned by a transmit read against the bytes of every
+segment that is sent and not fully acknowledged, and of the segment being sent
+or retransmitted. Each cycle, ``bank_free_o`` and ``rec_free_o`` must match
+the model with some number of reclaimed records between none and all
 acknowledged ones, with a bound of 1500 cycles per record after the last busy
 cycle of the session. A record that is being retransmitted must not be
 reclaimed from the cycle it is popped until two cycles after its note or
-withdrawal. After
-traffic drains and everything is acknowledged, the room must be exact. Every
-timer event and RETRANSMIT event must be
-predicted by the reference timers, and every predicted one must appear within
-80 cycles.
+withdrawal. After traffic drains and everything is acknowledged, the room must
+be exact. Every timer event and RETRANSMIT event must be predicted by the
+reference timers, and every predicted one must appear within 80 cycles.
 
 .. list-table::
    :header-rows: 1
