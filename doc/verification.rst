@@ -610,7 +610,10 @@ the top, so that Verilator checks it in every test.
      - ``yl_tx_sched``: no second descriptor for a session before its note,
        no ordinary start while the port is reserved, the armed frame starts
        only from ``go``, no frame of the armed or a killed session but those
-       allowed in :doc:`tx`
+       allowed in :doc:`tx`, no decided frame starts more than two cycles
+       after its request changed, ``snd_una`` covered it or its session's
+       speculative frame started, and every withdrawn resend is reported on
+       ``rtx_withdrawn`` two cycles after its drop, and only a covered one
      - ``abc pdr``
      - unbounded
      - 5 s
@@ -646,30 +649,33 @@ Scheduler
 ~~~~~~~~~
 
 The scheduler proofs use the wrapper ``dv/unit/tx/formal/tx_sched_formal.sv``
-at two sessions and, for ``tx_sched_wait3``, at three. ``AgeLimit`` is 2,
-the smallest value that the RTL accepts, instead of the RTL's 4, so that
-every case of the aging fits in a short induction window. The wrapper models the builder's prep slot, the MAC's start and
-end, the arm checks and the kill with ``assume`` statements. Each frame ends
-1 to 8 cycles after its ``tx_start``, its length chosen freely for every
-frame (``FrameLenW`` = 3), and the MAC may hold a start for any number of
-cycles. An armed session's frame in the prep slot is dropped unless it is a
-pure ACK decided while ``ack_hold`` was low, and that pure ACK is eligible
-and counted like any other control request. ``cmd`` and ``rst_answer`` are
-tied low, so a killed session stays killed and no SYN_SENT answer is sent,
-and ``hdr_valid`` is tied high.
+at two sessions and, for ``tx_sched_wait3``, at three. ``AgeLimit`` is 2, the
+smallest value that the RTL accepts, instead of the RTL's 4, so that every
+case of the aging fits in a short induction window. The wrapper models the
+builder's prep slot, the MAC's start and end, the arm checks and the kill with
+``assume`` statements. Each frame ends 1 to 8 cycles after its ``tx_start``,
+its length chosen freely for every frame (``FrameLenW`` = 3), and the MAC may
+hold a start for any number of cycles. An armed session's frame in the prep
+slot is dropped unless it is a pure ACK decided while ``ack_hold`` was low,
+and that pure ACK is eligible and counted like any other control request. A
+frame that the scheduler withdraws is dropped as well, and the data, control
+and retransmit requests and ``snd_una`` may change at any time. ``cmd`` and
+``rst_answer`` are tied low, so a killed session stays killed and no SYN_SENT
+answer is sent, and ``hdr_valid`` is tied high.
 
-A request is ready once it has waited for 4 cycles in a row, the latency
-from a request to a pick. It waits while it is up, while its session has no
-frame granted, is not armed (a pure ACK excepted while ``ack_hold`` is low)
-and has no armed frame on the wire, and while the session is not killed (an
-RST excepted). A control request also restarts when its kind changes. The
-wrapper reads each decision from the scheduler by hierarchical name and
-counts, for each class and for the data and control request of each
-session, the decisions that the request loses while it stays ready. The
-count restarts when the request wins, when it is not ready at a decision,
-and at a decision in a kill cycle, where the pick of the killed session is
-dropped without aging its class. Each decision reaches the builder two
-cycles later. The proof shows:
+A request is ready once it has waited for 4 cycles in a row, the latency from
+a request to a pick. It waits while it is up, while its session has no frame
+granted, is not armed (a pure ACK excepted while ``ack_hold`` is low) and has
+no armed frame on the wire, and while the session is not killed (an RST
+excepted). A control request also restarts when its kind changes. The wrapper
+reads each decision from the scheduler by hierarchical name and counts, for
+each class and for the data and control request of each session, the decisions
+that the request loses while it stays ready. The count restarts when the
+request wins, when it is not ready at a decision, and at a decision in a kill
+cycle or in the cycle after a speculative start, where the pick of the killed
+session or of the session whose speculative frame has just started is dropped
+without aging its class. Each decision reaches the builder two cycles later.
+The proof shows:
 
 .. list-table:: Waiting bounds proved with ``AgeLimit`` = 2
    :header-rows: 1
