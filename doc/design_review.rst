@@ -582,3 +582,27 @@ Code review
      - The merged capture of both directions fails on any flag that the test
        does not list with a reason, and tests with a lossless peer list none.
      - ``make test`` (post check of every top-level test)
+   * - C-49
+     - In SYN_SENT, a second unacceptable ACK whose event is applied in the
+       cycle of the RST answer's decision or the cycle before is merged into
+       that answer, which carries the first ACK's value, so the second gets
+       no RST of its own.
+     - protocol violation, low
+     - *open*. The answer's sequence number is registered at the pick, two
+       cycles before the take that clears the repeated request.
+     - none
+   * - C-50
+     - The interface guide ended REFUSE_RETRANSMIT only when the last segment
+       of the retransmission had been sent, while a go-back whose resends are
+       all withdrawn under an ACK ends with nothing sent.
+     - spec mismatch
+     - The refusal table states the withdrawal.
+     - ``top/covered_resend_in_reservation`` (ARM after the withdrawal)
+   * - C-51
+     - The scheduler proof never lowers a control or data request except at
+       its note, so the withdrawal of a SYN, FIN or probe no longer requested
+       and of data whose request fell is not explored formally.
+     - test gap
+     - *open*. Those withdrawals are covered in simulation only.
+     - ``unit/tx/sched`` ``sched_recheck``, ``top/syn_ack_at_rto_tick``,
+       ``top/fin_acked_during_go_back``, ``top/window_closed_in_reservation``

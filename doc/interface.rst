@@ -353,7 +353,8 @@ refused ARM also raises an ARM_REFUSED event with that reason.
      - ``REFUSE_RETRANSMIT``
      - a retransmission of the session is in progress, from the RTO expiry
        or third duplicate ACK that starts it until its last segment has been
-       sent
+       sent or withdrawn because an ACK covers it. A go-back whose first
+       resend is withdrawn that way ends there, with nothing sent
    * - 7
      - ``REFUSE_TEMPLATE``
      - the template is invalid or longer than the effective MSS

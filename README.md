@@ -286,3 +286,10 @@ Each line is a failing case, a missed target or a feature not yet built.
   510).
   Neither has been diagnosed, so it is not known whether the engine or the
   model is wrong.
+- In SYN_SENT, a second unacceptable ACK whose event is applied in the
+  cycle of the RST answer's decision or the cycle before gets no RST of its
+  own, because it is merged into the answer to the first, which carries the
+  first ACK's value (review finding C-49).
+- The scheduler proof lowers a control or data request only at its note, so
+  the withdrawal of a SYN, FIN or probe no longer requested and of data
+  whose request fell is checked in simulation only (review finding C-51).
