@@ -3,10 +3,12 @@ Design review
 
 The plan of the block was reviewed twice before design work, by readers who
 had only the requirements and the plan, and the first landed RTL was reviewed
-as code (see `Code review`_). Each finding below is a failing case that was
-worked through the plan or the RTL, with the fix that was made and the test or
-run that covers it. Rows marked *open* are in the known-issues list of the
-README.
+as code (see `Code review`_). The recheck and withdrawal of decided frames and
+the take record were reviewed by a reader who had no part in them, from the
+documents with the RTL at hand and without simulation (C-49 to C-51). Each
+finding below is a failing case that was worked through the plan or the RTL,
+with the fix that was made and the test or run that covers it. Rows marked
+*open* are in the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
