@@ -305,16 +305,19 @@ Count the cycle in which the last FCS byte is on ``xgmii_rxd_i`` as cycle 0.
    * - 6
      - ``data_req`` in the request register of ``yl_tx_sched``
 
-A late event moves cycles 5 and 6 to 6 and 7. ``data_req_o`` is one compare
-of ``unsent_len_i`` against the registered usable window. The usable window
-is kept as a signed register. It is rewritten by the write stage for every
-receive event and otherwise by a send note that moves ``snd_nxt``. A data
-note takes its length off, and the first SYN note and the first FIN note
-after OPEN take one off each. Every later SYN or FIN note leaves both
-unchanged, whatever its state and sequence number, and the SYN sent and FIN
-sent flags tell the two cases apart without reading the note's sequence
-number. A negative value means that the peer shrank its window and no
-segment fits.
+A frame that started in lane 4 and ends in lanes 0 to 3 of a word leaves
+``yl_mac_rx`` one cycle earlier (see the MAC latency), so every step from
+cycle 2 on is one cycle earlier, the write and its ``ack_now`` raise in
+cycle 3 included. A late event moves cycles 5 and 6 to 6 and 7.
+``data_req_o`` is one compare of ``unsent_len_i`` against the registered
+usable window. The usable window is kept as a signed register. It is
+rewritten by the write stage for every receive event and otherwise by a send
+note that moves ``snd_nxt``. A data note takes its length off, and the first
+SYN note and the first FIN note after OPEN take one off each. Every later
+SYN or FIN note leaves both unchanged, whatever its state and sequence
+number, and the SYN sent and FIN sent flags tell the two cases apart without
+reading the note's sequence number. A negative value means that the peer
+shrank its window and no segment fits.
 
 Published state and requests
 ----------------------------

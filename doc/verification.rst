@@ -115,7 +115,8 @@ leaves the cycle free, the model checks a bound instead:
 * A pure ACK that repeats the last ACK value must answer a segment that set
   ``ack_now`` (bad verdict, out of order, ACK beyond ``snd_nxt``, SYN,
   in-window RST). Such a segment sets ``ack_now`` 4 or 5 cycles after its last
-  FCS byte, and a pure ACK answers every reason set by its decision cycle. The
+  FCS byte, or 3 when it started in lane 4 and ends in lanes 0 to 3 of a word,
+  and a pure ACK answers every reason set by its decision cycle. The
   decision is at most 10 cycles before the ACK's /S/, and exactly 10 when the
   ACK could have started earlier. It can be as early as the /S/ of the
   previous ordinary frame when the ACK starts within 3 cycles of the previous

@@ -22,9 +22,11 @@ package tb_toe_env_pkg;
   localparam int PROBE_SLACK = 256;
 
   // A segment that calls for an answer sets ack_now 4 cycles after its last FCS byte, or 5 when its
-  // receive event is late. A pure ACK answers every reason set up to its decision cycle, one cycle
-  // before its take.
+  // receive event is late. A frame that started in lane 4 and ends in lanes 0 to 3 leaves the MAC a
+  // cycle earlier, so its answer may be set 3 cycles after. A pure ACK answers every reason set up to
+  // its decision cycle, one cycle before its take.
   localparam int ACK_RAISE_FIRST = 4;
+  localparam int ACK_RAISE_EARLY = 3;
   localparam int ACK_RAISE_LAST = 5;
 
   // A decided frame reaches /S/ 10 cycles later when nothing holds it, and the first /S/ allowed after
@@ -880,8 +882,13 @@ package tb_toe_env_pkg;
       end
     endtask
 
-    function void owe_ack(toe_session s, longint cycle);
-      s.owed.push_back(cycle);
+    // Frames ended by /E/ are given the early bound whenever they start in lane 4
+    function void owe_ack(toe_session s, yl_rx_item item);
+      bit early;
+      early = item.start_lane % 8 == 4 && (item.fcs_lane % 8 < 4 || item.error_at >= 0);
+      s.owed.push_back('{end_cycle: item.fcs_cycle,
+                         first: item.fcs_cycle + (early ? ACK_RAISE_EARLY : ACK_RAISE_FIRST),
+                         last: item.fcs_cycle + ACK_RAISE_LAST});
     endfunction
 
     function void expect_payload(toe_session s, yl_frame f, bit good, bit optional, bit partial,
@@ -925,7 +932,7 @@ package tb_toe_env_pkg;
       // Verdict
       if (item.fault != RX_GOOD) begin
         expect_payload(s, f, 0, 1, item.fault == RX_ERROR_CHAR, item.fault.name());
-        if (s.synchronized()) owe_ack(s, cycle);
+        if (s.synchronized()) owe_ack(s, item);
         return;
       end
 
@@ -957,7 +964,7 @@ package tb_toe_env_pkg;
           spec_kill(s, cycle + 1, cycle + KILL_SLACK);
         end else if (s.state != TCP_TIME_WAIT && seq_before(s.rcv_nxt, f.seq) &&
                    seq_before(f.seq, s.rcv_nxt + receive_window(s))) begin
-          owe_ack(s, cycle);
+          owe_ack(s, item);
         end
         expect_payload(s, f, 0, 0, 0, "payload on an RST");
         return;
@@ -965,7 +972,7 @@ package tb_toe_env_pkg;
 
       // SYN
       if (f.flags[1]) begin
-        owe_ack(s, cycle);
+        owe_ack(s, item);
         expect_payload(s, f, 0, 0, 0, "payload on a SYN");
         return;
       end
@@ -979,18 +986,18 @@ package tb_toe_env_pkg;
       rcv_window = receive_window(s);
       if (f.payload.size() != 0 || f.flags[0]) begin
         if (f.seq != s.rcv_nxt) begin
-          owe_ack(s, cycle);
+          owe_ack(s, item);
           expect_payload(s, f, 0, 0, 0, "out of order");
           return;
         end
       end else if (!(seq_not_after(s.rcv_nxt, f.seq) && seq_before(f.seq, s.rcv_nxt + rcv_window))) begin
-        owe_ack(s, cycle);
+        owe_ack(s, item);
         return;
       end
 
       // ACK value
       if (seq_before(s.snd_nxt, f.ack)) begin
-        owe_ack(s, cycle);
+        owe_ack(s, item);
         expect_payload(s, f, 0, 0, 0, "ACK beyond snd_nxt");
         return;
       end
@@ -1046,7 +1053,7 @@ package tb_toe_env_pkg;
           s.rcv_nxt += f.payload.size();
           expect_payload(s, f, 1, 0, 0, "in order");
         end else begin
-          owe_ack(s, cycle);
+          owe_ack(s, item);
           expect_payload(s, f, 0, 0, 0, $sformatf("payload in %s", s.state.name()));
         end
       end
@@ -1440,7 +1447,7 @@ package tb_toe_env_pkg;
     function void answer_triggers(toe_session s, yl_tx_item item, bit repeat_value, string tag);
       longint earliest;
       longint latest;
-      longint kept[$];
+      owed_ack_t kept    [$];
       bit     reason;
       bit     unsure;
 
@@ -1449,14 +1456,14 @@ package tb_toe_env_pkg;
       reason   = s.ack_credit;
       unsure   = 0;
       foreach (s.owed[i]) begin
-        if (s.owed[i] + ACK_RAISE_FIRST <= latest) reason = 1;
-        if (s.owed[i] + ACK_RAISE_FIRST > latest) kept.push_back(s.owed[i]);
-        else if (s.owed[i] + ACK_RAISE_LAST > earliest) unsure = 1;
+        if (s.owed[i].first <= latest) reason = 1;
+        if (s.owed[i].first > latest) kept.push_back(s.owed[i]);
+        else if (s.owed[i].last > earliest) unsure = 1;
       end
       if (repeat_value && !reason)
         error($sformatf("%s: pure ACK repeats the last ACK with nothing owed (decided in cycles %0d to %0d%s)", tag,
                         earliest, latest, (kept.size() == 0) ? "" :
-                        $sformatf(", first segment owed ends in %0d", kept[0])));
+                        $sformatf(", first segment owed ends in %0d", kept[0].end_cycle)));
       s.owed       = kept;
       s.ack_credit = unsure;
     endfunction
@@ -2465,13 +2472,13 @@ package tb_toe_env_pkg;
           longint     ready;
           s = sessions[i];
           if (s.owed.size() == 0 || own_checks[i] || !s.synchronized()) continue;
-          ready = s.owed[0] + ACK_RAISE_LAST + ANSWER_SEEN;
-          foreach (s.owed[k]) if (s.owed[k] + ACK_RAISE_LAST + ANSWER_SEEN < ready) ready = s.owed[k] + ACK_RAISE_LAST + ANSWER_SEEN;
+          ready = s.owed[0].last + ANSWER_SEEN;
+          foreach (s.owed[k]) if (s.owed[k].last + ANSWER_SEEN < ready) ready = s.owed[k].last + ANSWER_SEEN;
           if (session_frame_end[i] + ELIGIBLE_AFTER_END > ready) ready = session_frame_end[i] + ELIGIBLE_AFTER_END;
           if (port_free_from > ready) ready = port_free_from;
           if (cycle > ready + DECIDE_TO_START + ANSWER_SLACK) begin
             error($sformatf("session %0d: no pure ACK answers the segment that ended in cycle %0d, though the port has been free since cycle %0d",
-                            i, s.owed[0], port_free_from));
+                            i, s.owed[0].end_cycle, port_free_from));
             s.owed.delete();
             s.ack_credit = 0;
           end

@@ -23,6 +23,13 @@ package tb_toe_model_pkg;
     ACK_HELD
   } ack_policy_e;
 
+  // Segment owed an answer, with the first and last cycle in which it may set ack_now
+  typedef struct packed {
+    longint end_cycle;
+    longint first;
+    longint last;
+  } owed_ack_t;
+
   typedef class toe_peer_link;
 
   class toe_segment;
@@ -91,7 +98,7 @@ package tb_toe_model_pkg;
     longint     edge_moved = -1;
     bit [31:0]  last_ack;
     bit         ack_valid;
-    longint     owed[$];
+    owed_ack_t  owed[$];
     bit         ack_credit;
     longint     last_pure_ack_end = -1;
     int unsigned eff_mss;

@@ -1201,7 +1201,7 @@ function void register_error_frame(toe_session s);
   fork
     begin
       wait (item.fcs_cycle >= 0);
-      env.owe_ack(s, item.fcs_cycle);
+      env.owe_ack(s, item);
     end
   join_none
   env.rx_drop_expect[RXDROP_ERROR]++;
