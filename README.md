@@ -279,13 +279,13 @@ Each line is a failing case, a missed target or a feature not yet built.
 - A sweep of the lossy-peer tests over 12 seed offsets each, beyond the
   listed ones, fails on seeds that `make test` does not run: an
   ORDER_DROPPED event with reason ROOM where the session model expects none
-  (`peer_lossy_a` at offset 402 and `peer_lossy_b` at 510, and on the RTL
-  of commit d847e3f, before the send-port fixes, at a 407, b 511 and c 609),
-  and a resend that the model sees before any RTO or third duplicate ACK
-  (a 407, b 508, b 510 and c 614, and on d847e3f at b 504 and b 508 to
-  510).
-  Neither has been diagnosed, so it is not known whether the engine or the
-  model is wrong.
+  (`peer_lossy_a` at offset 402, `peer_lossy_b` at 510 and `peer_lossy_c`
+  at 510, and on the RTL of commit d847e3f, before the send-port fixes, at
+  a 407, b 511 and c 609), a resend that the model sees before any RTO or
+  third duplicate ACK (a 407, b 508, b 510 and c 614, and on d847e3f at
+  b 504 and b 508 to 510), and no speculative frame in `peer_lossy_c` at 406.
+  None of them has been diagnosed, so it is not known whether the engine or
+  the model is wrong.
 - In SYN_SENT, a second unacceptable ACK whose event is applied in the
   cycle of the RST answer's decision or the cycle before gets no RST of its
   own, because it is merged into the answer to the first, which carries the
