@@ -187,9 +187,10 @@ Recovery and removal of the unit's flops are then checked. The reduced top of
 Synthesis results
 -----------------
 
-The figures below are from one run of ``make synth`` on commit d4d24bd, whose
-RTL is that of this release, with six cores on a shared machine. The design
-has no wire load model before placement, so routed slack will be lower.
+The figures below are from one run of ``make synth`` on commit f05bc56, whose
+RTL is that of this tree, on a shared machine with a layout job beside it.
+The design has no wire load model before placement, so routed slack will be
+lower.
 
 .. list-table::
    :header-rows: 1
@@ -197,30 +198,31 @@ has no wire load model before placement, so routed slack will be lower.
    * - Quantity
      - Value
    * - cells (including 45 macros)
-     - 449,553
+     - 453,069
    * - flip-flops
-     - 53,474 (34,082 with reset)
+     - 53,738 (34,346 with reset)
    * - memory macros
      - 33 ``fakeram_256x128``, 10 ``fakeregfile_128x64``, 2 ``fakeram7_64x256``
    * - area
-     - 110,076 µm²
+     - 110,522 µm²
    * - worst setup slack, WC / BC
-     - +579.7 ps / +1272.2 ps
+     - +576.0 ps / +1263.2 ps
    * - worst hold slack, WC
      - −18.9 ps (80 endpoints, total −1497.2 ps)
    * - worst hold slack, BC
      - −10.0 ps (208 endpoints, total −1040.3 ps)
    * - run time, peak memory
-     - 54 min for Yosys, ABC and OpenSTA, 3.2 GB
+     - 46 min for Yosys, ABC and OpenSTA, 3.2 GB
 
-Setup is met at both corners. The worst path runs from ``walk_session_o`` of
-``u_rtx.u_timers`` through the reclaim hold into ``pop_q`` of
-``u_rtx.u_records`` (35 cells, +579.7 ps). The next run from ``cand_tpl_o``
-of ``u_spec_tx.u_arm`` and from ``strat_value_i`` into the fixup registers
-``fix_q`` of ``u_spec_tx.u_late`` (+580.5 ps and +589.0 ps), and from
-``tx_note_o`` of ``u_tx_sched`` into ``avail_q`` of ``u_tcp_state``
-(+608.7 ps). The run on commit efcdd5b, before the bind's fixup sum was
-restructured and the state unit was re-pipelined, gave +83.6 ps.
+Setup is met at both corners. The worst path runs from ``strat_value_i`` into
+the fixup registers ``fix_q`` of ``u_spec_tx.u_late`` (27 cells, +576.0 ps).
+The next run from ``walk_session_o`` of ``u_rtx.u_timers`` through the
+reclaim hold into ``pop_q`` of ``u_rtx.u_records`` (+604.8 ps), and from
+``live_o`` of ``u_spec_tx.u_arm`` into the published state registers of
+``u_tcp_state`` (+606.2 ps). The run on commit d4d24bd, before the send-port
+fixes, gave +579.7 ps on the reclaim hold path, and the run on efcdd5b,
+before the bind's fixup sum was restructured and the state unit was
+re-pipelined, gave +83.6 ps.
 
 Hold fails before the clock tree is built, mostly where an input port drives a
 flop directly (``xgmii_rxd_i`` into ``u_mac_rx``, ``strat_op_i`` and
@@ -613,7 +615,7 @@ same transmit bytes in the same cycles:
        `Reduced top`_, commit ead7298, 162,347 cells, Icarus)
      - passed, the same checks, 0 cycles with an unknown output after reset
      - 9 min, 1.9 GB
-   * - RTL at 2 sessions, commit d4d24bd, the RTL of this release
+   * - RTL at 2 sessions, commit d4d24bd, the RTL of release 1.0
        (Verilator)
      - passed, the same checks
      - 2 min
@@ -872,7 +874,7 @@ gives every input the top's input delay of 470.6 ps, also ``init_i`` and
 ``yl_tcp_state`` was restructured so that no input selects a session through
 a wide multiplexer ahead of an add (see :doc:`tcp_state`). ``make unit_place
 UNIT=yl_tcp_state UNIT_SESSIONS=32`` on commit c007b58, whose RTL of the unit
-differs from this release only in the place of two declarations, synthesizes
+differs from this tree only in the place of two declarations, synthesizes
 it to 104,862 cells, of which 13,167 are flip-flops, in 14,097 µm², and
 places it on a 239 µm die (25 % utilization, pins one track apart). The worst
 WC setup slack after global placement is +41.4 ps with no failing endpoint,
@@ -907,11 +909,15 @@ setup slack.
        decoded once
      - +579.7 ps
      - ``make synth`` on commit d4d24bd
+   * - the same path, whole design, before placement, with covered resends
+       withdrawn
+     - +604.8 ps
+     - ``make synth`` on commit f05bc56
    * - ``head_i`` to ``reclaim_hold_o``
-     - +567.4 ps
-     - ``make unit_place UNIT=yl_rtx_timers`` on commit 4d698ec
+     - +535.1 ps
+     - ``make unit_place UNIT=yl_rtx_timers`` on commit f05bc56
    * - ``walk_session_q`` to ``reclaim_hold_o``
-     - +665.7 ps
+     - +630.3 ps
      - the same placement
    * - ``head_q`` to ``head_o``
      - +1569.8 ps
@@ -920,10 +926,10 @@ setup slack.
      - +831.5 ps
      - the same placement
    * - ``walk_session_q`` to ``pop_q``, sum of the placed halves
-     - +85.4 ps
+     - +50.0 ps
      - the two placements
    * - ``head_q`` to ``pop_q``, sum of the placed halves
-     - +145.1 ps
+     - +112.8 ps
      - the two placements
 
 The sums leave out the wire between the two units and add the worst bit of
