@@ -617,13 +617,13 @@ the top, so that Verilator checks it in every test.
        ``rtx_withdrawn`` two cycles after its drop, and only a covered one
      - ``abc pdr``
      - unbounded
-     - 5 s
+     - 281 s
    * - ``tx_sched_wait``
      - ``yl_tx_sched``: the waiting bound of each ordinary class and of the
        data and control request of each session
      - k-induction, smtbmc yices
      - unbounded (induction length 4)
-     - 5 s
+     - 4 s
    * - ``tx_sched_wait3``
      - ``yl_tx_sched``: the same bounds at three sessions
      - k-induction, smtbmc yices
@@ -634,7 +634,7 @@ the top, so that Verilator checks it in every test.
        commit
      - k-induction, smtbmc yices
      - unbounded
-     - 32 s
+     - 67 s
    * - ``tcp_ack``
      - ``yl_tcp_state``: invariant 4, an ACK beyond ``snd_nxt`` is never
        accepted
@@ -642,9 +642,9 @@ the top, so that Verilator checks it in every test.
      - unbounded
      - 61 s
 
-The times are the wall-clock times of the proofs in one ``.ci/run`` held to
-two cores (``taskset -c 0,1``) on a shared machine. ``make formal`` runs two
-proofs at a time there, and took 61 s in all.
+The times are the wall-clock times of the proofs in one ``.ci/run`` on eight
+cores of a shared machine, beside a synthesis run, where ``make formal`` took
+281 s in all.
 
 Scheduler
 ~~~~~~~~~

@@ -159,15 +159,15 @@ module yl_tx_sched
   end
 
   // Eligibility
-  logic                     spec_flight_q;
-  session_t                 spec_flight_session_q;
-  logic [  NumSessions-1:0] in_flight_q;
-  logic [  NumSessions-1:0] spec_flight_mask;
-  logic [  NumSessions-1:0] busy;
-  logic [RtxHoldCycles-1:0] rtx_hold_q;
-  logic [  NumSessions-1:0] data_elig;
-  logic [  NumSessions-1:0] ctl_elig;
-  logic                     rtx_elig;
+  logic                         spec_flight_q;
+  session_t                     spec_flight_session_q;
+  logic     [  NumSessions-1:0] in_flight_q;
+  logic     [  NumSessions-1:0] spec_flight_mask;
+  logic     [  NumSessions-1:0] busy;
+  logic     [RtxHoldCycles-1:0] rtx_hold_q;
+  logic     [  NumSessions-1:0] data_elig;
+  logic     [  NumSessions-1:0] ctl_elig;
+  logic                         rtx_elig;
 
   assign busy = in_flight_q | spec_flight_mask;
   assign data_elig = data_req_q & ~busy & hdr_valid_i & ~killed & ~armed_mask;
