@@ -903,9 +903,9 @@ written. Up to ``--jobs`` rows run at once, each on two test jobs.
 Results
 ~~~~~~~
 
-The figures are of one ``.ci/run`` on a clean clone held to two cores
-(``taskset -c 0,1``), in which ``make mutants`` ran every one of the 82
-enabled rows, two at a time, in 60 minutes.
+The figures are of one ``.ci/run`` on a clean clone on eight cores of a
+shared machine, in which ``make mutants`` ran every one of the 82 enabled
+rows in 19 minutes.
 
 .. list-table::
    :header-rows: 1
