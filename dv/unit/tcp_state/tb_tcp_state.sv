@@ -1132,6 +1132,20 @@ module tb_tcp_state;
       send_taken_note(n);
     endtask
 
+    // Raise a taken frame's kind again with an expiry before its note, and expect exactly one
+    // more frame of that kind owed
+    task expect_again_after_take(int s, tx_note_t n, tmr_kind_e expiry, string what);
+      send_take(n);
+      send_timer(s, expiry);
+      idle(env.settle_cycles);
+      send_taken_note(n);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == n.kind, {"second ", what, " owed"});
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], {"second ", what, " sent"});
+    endtask
+
     // Send what the unit asks for, as the scheduler would
     task serve(int s);
       sess_model m = model.sess[s];
@@ -2480,16 +2494,8 @@ module tb_tcp_state;
       idle(env.settle_cycles);
       expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_SYN, "SYN resend owed");
       n = make_note(s, CLS_CTRL, CTL_SYN, iss, '0, '0);
-      send_take(n);
-      send_timer(s, TMR_RTO);
-      idle(env.settle_cycles);
-      send_taken_note(n);
-      idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_SYN, "second SYN resend owed");
+      expect_again_after_take(s, n, TMR_RTO, "SYN resend");
       expect_true(vif.status[s].snd_nxt == iss + 1, "resends leave snd_nxt");
-      serve(s);
-      idle(1);
-      expect_true(!vif.ctl_req[s], "second SYN resend sent");
 
       $display("control_after_take: a FIN resend owed after one was taken");
       s = 4;
@@ -2504,15 +2510,7 @@ module tb_tcp_state;
           vif.status[s].state == TCP_FIN_WAIT_1 && vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN,
           "FIN resend owed");
       n = make_note(s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0, vif.status[s].rcv_nxt);
-      send_take(n);
-      send_timer(s, TMR_RTO);
-      idle(env.settle_cycles);
-      send_taken_note(n);
-      idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "second FIN resend owed");
-      serve(s);
-      idle(1);
-      expect_true(!vif.ctl_req[s], "second FIN resend sent");
+      expect_again_after_take(s, n, TMR_RTO, "FIN resend");
 
       $display("control_after_take: a probe owed after one was taken");
       s = 5;
@@ -2523,15 +2521,7 @@ module tb_tcp_state;
       idle(env.settle_cycles);
       expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "probe owed");
       n = make_note(s, CLS_CTRL, CTL_PROBE, vif.status[s].snd_una - 1, '0, vif.status[s].rcv_nxt);
-      send_take(n);
-      send_timer(s, TMR_PROBE);
-      idle(env.settle_cycles);
-      send_taken_note(n);
-      idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "second probe owed");
-      serve(s);
-      idle(1);
-      expect_true(!vif.ctl_req[s], "second probe sent");
+      expect_again_after_take(s, n, TMR_PROBE, "probe");
     endtask
 
     // A FIN resend is owed only while the FIN is unacknowledged
