@@ -294,3 +294,7 @@ Each line is a failing case, a missed target or a feature not yet built.
 - The scheduler proof lowers a control or data request only at its note, so
   the withdrawal of a SYN, FIN or probe no longer requested and of data
   whose request fell is checked in simulation only (review finding C-51).
+- The `tx_sched` proof took 128 to 281 s in the runs of this tree against
+  its 600 s limit, and rewriting the scheduler's covered-resend compare with
+  the package's `seq_le`, which is the same logic, made it time out, so the
+  proof's run time depends on the netlist's shape more than its size.
