@@ -223,8 +223,10 @@ module yl_tx_sched
   // Drop picks made before a kill of their session became visible. A pick made the cycle before
   // an arm still wins, because masking it here could keep a class from ever winning, and the
   // builder drops that frame.
-  // Take a retransmission only while it is still offered, because an offer covered by an ACK in
-  // the meantime is withdrawn and its record can be reclaimed.
+  // Take a pick only while its request is still raised, because a request can fall between the
+  // pick and the decision: a retransmission covered by an ACK is withdrawn and its record
+  // reclaimed, a control request falls when nothing is owed any more (the kind then reads as a
+  // pure ACK), and data falls when the window no longer takes it.
   // Drop picks of the session whose speculative frame started in the cycle before. The compare
   // reads registered sessions only, so it stays off the kill path.
   logic [NumClasses-1:0] class_spec;
@@ -241,9 +243,9 @@ module yl_tx_sched
 
   assign class_has[SlotRtx] = rtx_pick_q && rtx_req_valid_i && !killed[rtx_req_q.session]
                            && !class_spec[SlotRtx];
-  assign class_has[SlotData] = data_pick_q.found && !killed[data_pick_q.session]
-                            && !class_spec[SlotData];
-  assign class_has[SlotCtrl] = ctl_pick_q.found
+  assign class_has[SlotData] = data_pick_q.found && data_req_q[data_pick_q.session]
+                            && !killed[data_pick_q.session] && !class_spec[SlotData];
+  assign class_has[SlotCtrl] = ctl_pick_q.found && ctl_req_q[ctl_pick_q.session]
                             && !(killed[ctl_pick_q.session] && !ctl_rst[ctl_pick_q.session])
                             && !class_spec[SlotCtrl];
 
@@ -536,11 +538,14 @@ module yl_tx_sched
 
   // Withdraw a control frame no longer owed, data the window no longer takes, a resend that an
   // ACK covers wholly, and every frame whose session has started its speculative frame since
-  // the decision
+  // the decision. A pure ACK is no longer owed once its session requests no control frame.
   always_comb begin
     stale = 1'b0;
     if (sel_q.cls == CLS_CTRL && recheck_kind) begin
       stale = !ctl_req_now || ctl_kind_now != sel_q.kind;
+    end
+    if (sel_q.cls == CLS_CTRL && sel_q.kind == CTL_ACK) begin
+      stale = !ctl_req_now;
     end
     if (sel_q.cls == CLS_DATA) begin
       stale = !data_req_q[sel_q.session];
