@@ -191,6 +191,8 @@ Frame                                       Withdrawn when
 ==========================================  ====================================
 ``CTL_SYN``, ``CTL_FIN``, ``CTL_PROBE``     the session no longer requests
                                             control, or requests another kind
+``CTL_ACK``                                 the session no longer requests
+                                            control
 ``CLS_DATA``                                ``data_req_q[s]`` is low, so the
                                             window no longer takes the segment
 ``CLS_RTX``                                 ``seq + len`` is at or below
@@ -226,8 +228,11 @@ cycle after the builder frees the slot, which is also the first cycle with
 (see :doc:`rtx`). No ``tx_note`` is sent, so ``yl_tcp_state`` sees nothing of
 the withdrawn frame.
 
-A pure ACK, an RST and an RST answer stay valid while their session is not
-sending, so they are withdrawn only by the speculative rule. An ARM is
+An RST and an RST answer stay valid while their session is not sending, so
+they are withdrawn only by the speculative rule. A pure ACK stays requested
+until its note while its session is synchronized, and is withdrawn once the
+session requests no control frame, which happens when it has left the
+synchronized states and owes no RST. An ARM is
 refused while its session has a retransmission pending, so the speculative
 rule never withdraws a resend. Assertions check that a resend leaves the
 slot without a ``tx_start`` only when the recheck has found it covered.
@@ -267,9 +272,9 @@ that.
 
 A session's request is counted again from zero whenever its own frame masks
 it, because the session is then being served. The bounds do not count a
-decision that drops a pick of a session killed in that cycle or of one whose
-speculative frame started in the cycle before, because such a drop does not
-age its class. Counted over every decision in
+decision that drops a pick of a session killed in that cycle, of one whose
+speculative frame started in the cycle before or of one whose request fell
+after the pick, because such a drop does not age its class. Counted over every decision in
 which it is eligible, a session's new data has no bound of its own: its
 retransmissions outrank it, so a long go-back of that session can hold its
 data while the other sessions keep their turns. The go-back length, at most
@@ -296,7 +301,12 @@ frame decided or on the wire. ``in_flight`` as published also includes the
 session of the speculative frame from its ``tx_start`` until two cycles
 after its note.
 
-The decision drops a pick of the session whose speculative frame started in
+A pick is registered one cycle before the decision, and the decision takes
+it only while the request of its class is still high in the decision cycle
+(``ctl_req_q[s]``, ``data_req_q[s]``), because a request can fall in
+between. The kind is not enough, because the kind of a session that owes
+nothing reads as ``CTL_ACK`` (after the ACK of its FIN, for example). The
+decision also drops a pick of the session whose speculative frame started in
 the cycle before, by comparing the registered session of the speculative
 in-flight bit with the registered pick of each class. An OPEN in the decision
 cycle for that same session blocks the decision. The
