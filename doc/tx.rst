@@ -589,7 +589,10 @@ covered resend in the slot.
 frame, and checks the lane word by word against cycles taken from the unit
 contracts and the 25GMII timing. Its ``recheck`` test changes the requests
 of a frame that waits behind a reservation and commits an armed frame at
-every offset from a pure ACK of its session.
+every offset from a pure ACK of its session. Its ``pick_fall`` test lowers a
+control or data request from the cycle before its decision to the cycle
+after it, on an idle port and behind a frame in the prep slot, and lowers
+the request of a decided pure ACK in each cycle up to its start.
 
 .. table:: Measured results, from ``make test``
 

@@ -224,6 +224,9 @@ module tb_sched;
   int          pop_at      [$];
   tx_take_t    takes       [$];
   int          take_at     [$];
+  session_t    offered     [$];
+  int          offered_at  [$];
+  int          withdraw_at [$];
   logic [63:0] txd_at      [int];
   logic [ 7:0] txc_at      [int];
   logic        ok_at       [int];
@@ -240,6 +243,11 @@ module tb_sched;
       txc_at[cycle] = txc;
       ok_at[cycle]  = start_ok_next;
       end_at[cycle] = tx_end;
+      if (prep_valid) begin
+        offered.push_back(prep_desc.session);
+        offered_at.push_back(cycle);
+      end
+      if (prep_withdraw) withdraw_at.push_back(cycle);
       if (prep_valid && prep_ready) begin
         slot_desc = prep_desc;
         accepted.push_back(prep_desc);
@@ -339,6 +347,9 @@ module tb_sched;
     pop_at.delete();
     takes.delete();
     take_at.delete();
+    offered.delete();
+    offered_at.delete();
+    withdraw_at.delete();
     word_count.delete();
     term_lane.delete();
     words_open = 0;
@@ -903,6 +914,156 @@ module tb_sched;
     end
   endtask
 
+  function automatic int count_offers(int session, int from);
+    int n = 0;
+    foreach (offered[i]) if (offered[i] == session_t'(session) && offered_at[i] >= from) n++;
+    return n;
+  endfunction
+
+  function automatic int first_withdraw(int from);
+    foreach (withdraw_at[i]) if (withdraw_at[i] >= from) return withdraw_at[i];
+    return -1;
+  endfunction
+
+  // Lower a request of session 1 at an offset from the cycle of its decision
+  task automatic pick_fall_run(bit data, ctl_kind_e kind, bit blocked, int offset);
+    int since;
+    int decide_at;
+    int fall_at;
+    int taken;
+    string what;
+    what = data ? "data" : kind.name();
+    reset_all();
+    $display("[pick_fall] %s, %s port, request falls %0d cycle(s) from its decision", what,
+             blocked ? "blocked" : "idle", offset);
+
+    // Hold a pure ACK of session 0 in the prep slot behind a reservation, so session 1 is
+    // picked in every cycle until the slot is freed
+    if (blocked) begin
+      arm(3, 1'b1);
+      step(4);
+      ctl_req[0] = 1'b1;
+      for (int i = 0; i < Timeout && !(prep_done && slot_desc.session == 0); i++) step();
+      if (!prep_done || slot_desc.session != 0) fail("blocking frame not prepared");
+    end
+
+    // Raise the request
+    since = cycle;
+    if (data) begin
+      data_req[1]   = 1'b1;
+      unsent_len[1] = 16'd100;
+    end else begin
+      ctl_req[1]  = 1'b1;
+      ctl_kind[1] = kind;
+    end
+
+    // The decision is two cycles after the request on an idle port. On a blocked port the
+    // blocking frame starts in the cycle after the reservation falls and frees the slot, so the
+    // decision is in the cycle after that start.
+    if (blocked) begin
+      step(6);
+      disarm();
+    end
+    decide_at = cycle + 2;
+    fall_at = decide_at + offset;
+    while (cycle < fall_at) step();
+
+    // Lower the request, leaving the kind shown when nothing is owed
+    data_req[1] = 1'b0;
+    ctl_req[1]  = 1'b0;
+    ctl_kind[1] = CTL_ACK;
+    step(120);
+
+    // Check the takes, offers, withdrawal and starts of session 1
+    if (blocked && last_start(0, 1'b0) != decide_at - 1) begin
+      fail($sformatf("blocking frame started in cycle %0d, expected %0d", last_start(0, 1'b0),
+                     decide_at - 1));
+    end
+    taken = 0;
+    foreach (takes[i]) begin
+      if (takes[i].session != 1 || take_at[i] < since) continue;
+      taken++;
+      if (offset < 0) begin
+        fail($sformatf("request lowered before its decision taken in cycle %0d as %s %s",
+                       take_at[i], takes[i].cls.name(), takes[i].kind.name()));
+      end else if (take_at[i] != decide_at + 1 || takes[i].cls != (data ? CLS_DATA : CLS_CTRL) ||
+                   (!data && takes[i].kind != kind)) begin
+        fail($sformatf("take in cycle %0d as %s %s, expected %s in cycle %0d", take_at[i],
+                       takes[i].cls.name(), takes[i].kind.name(), what, decide_at + 1));
+      end
+    end
+    if (offset < 0 && count_offers(1, since) != 0) begin
+      fail($sformatf("%0d cycles of prep_valid for a request lowered before its decision",
+                     count_offers(1, since)));
+    end
+    if (offset >= 0 && taken != 1) fail($sformatf("%0d takes, expected one", taken));
+    if (offset >= 0 && first_withdraw(decide_at + 1) < 0) fail("decided frame not withdrawn");
+    if (count_starts(1, since) != 0) fail("frame of the lowered request started");
+    foreach (notes[i]) if (notes[i].session == 1) fail("note of the lowered request");
+    if (in_flight[1]) fail("in-flight bit left set");
+    $display("[pick_fall] decision cycle %0d, fall in %0d: %0d take(s), withdrawn in %0d",
+             decide_at, fall_at, taken, first_withdraw(decide_at + 1));
+  endtask
+
+  // Lower the request of a decided pure ACK a number of cycles after its take
+  task automatic ack_fall_run(bit reserved, int delay);
+    int since;
+    int taken_at;
+    int fall_at;
+    int start_at;
+    int withdrawn;
+    reset_all();
+    $display("[pick_fall] pure ACK, %s port, request falls %0d cycle(s) after its take",
+             reserved ? "reserved" : "idle", delay);
+    if (reserved) begin
+      arm(3, 1'b1);
+      step(4);
+    end
+    since = cycle;
+    ctl_req[1] = 1'b1;
+    for (int i = 0; i < Timeout && !(take.valid && take.session == 1); i++) step();
+    if (!take.valid || take.cls != CLS_CTRL || take.kind != CTL_ACK) begin
+      fail("pure ACK not taken");
+      return;
+    end
+    taken_at = cycle;
+    step(delay);
+    fall_at = cycle;
+    ctl_req[1] = 1'b0;
+    step(40);
+    if (reserved) disarm();
+    step(80);
+
+    // A request lowered in cycle n lets its frame start in n + 2 at the latest
+    start_at = last_start(1, 1'b0);
+    withdrawn = first_withdraw(taken_at);
+    if (count_starts(1, since) > 1) fail("pure ACK started more than once");
+    if (reserved && start_at >= 0) fail($sformatf("pure ACK started in cycle %0d", start_at));
+    if (start_at > fall_at + 2) begin
+      fail($sformatf("pure ACK started in cycle %0d after its request fell in cycle %0d", start_at,
+                     fall_at));
+    end
+    if (start_at < 0 && (withdrawn < 0 || withdrawn > fall_at + 2)) begin
+      fail($sformatf("prep_withdraw in cycle %0d, expected by cycle %0d", withdrawn, fall_at + 2));
+    end
+    if (in_flight[1]) fail("in-flight bit left set");
+    $display("[pick_fall] take %0d, fall %0d, start %0d, withdrawn %0d", taken_at, fall_at,
+             start_at, withdrawn);
+  endtask
+
+  // Requests that fall between pick and decision, and pure ACKs no longer owed before their start
+  task automatic test_pick_fall();
+    ctl_kind_e kinds[4] = '{CTL_FIN, CTL_SYN, CTL_PROBE, CTL_ACK};
+    foreach (kinds[k]) begin
+      for (int offset = -1; offset <= 1; offset++) pick_fall_run(1'b0, kinds[k], 1'b0, offset);
+      for (int offset = -2; offset <= 1; offset++) pick_fall_run(1'b0, kinds[k], 1'b1, offset);
+    end
+    for (int offset = -1; offset <= 1; offset++) pick_fall_run(1'b1, CTL_ACK, 1'b0, offset);
+    for (int offset = -2; offset <= 1; offset++) pick_fall_run(1'b1, CTL_ACK, 1'b1, offset);
+    for (int delay = 0; delay <= 12; delay++) ack_fall_run(1'b1, delay);
+    for (int delay = 0; delay <= 8; delay++) ack_fall_run(1'b0, delay);
+  endtask
+
   initial begin
     string name;
     errors = 0;
@@ -919,6 +1080,7 @@ module tb_sched;
       "kill": test_kill();
       "answer": test_answer();
       "recheck": test_recheck();
+      "pick_fall": test_pick_fall();
       default: fail($sformatf("unknown test %s", name));
     endcase
     step(20);
