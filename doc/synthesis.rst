@@ -450,38 +450,12 @@ delay. One latency value cannot match both corners, because the tree is
 about 1.5 times slower at WC. ``syn/unit/route_report.tcl`` prints the
 latency of the routed tree at both corners with each run.
 
-No other unit has a routed figure at 32 sessions with ``clk_io``. The units
-below about 60,000 cells that are not routed, with their placed figure where one exists
-(see `Unit placement`_):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells after synthesis
-     - Furthest step reached
-   * - ``yl_tx_sched``
-     - 14,519
-     - global placement, WC setup +249.2 ps. An earlier run stopped at pin
-       placement on a 40 % die, which led to its 150 µm die
-   * - ``yl_rx_parse``
-     - 24,532
-     - global placement, WC setup +261.4 ps
-   * - ``yl_host_events``
-     - 33,578 (older RTL)
-     - clock tree synthesis in an earlier run, where 3,927 endpoints failed
-       hold by up to 296.9 ps with the minimum delays from the ideal edge and
-       the repair met them with 1,353 hold buffers (+0.5 ps left). Not placed
-       with the present SDC
-   * - ``yl_rtx_timers``
-     - 36,036
-     - global placement, WC setup +27.6 ps
-   * - ``yl_rtx_records``
-     - 38,528
-     - global placement, WC setup +605.8 ps
-   * - ``yl_spec_late``
-     - 21,768
-     - routed, BC hold −7.4 ps (above)
+No other unit has a routed figure at 32 sessions with ``clk_io``. The placed
+figures of the units are in `Unit placement`_. ``yl_host_events`` reached
+clock tree synthesis in an earlier run on older RTL (33,578 cells) and an
+earlier SDC, where 3,927 endpoints failed hold by up to 296.9 ps with the
+minimum delays from the ideal edge, and the repair met them with 1,353 hold
+buffers (+0.5 ps left).
 
 Reduced top
 ~~~~~~~~~~~
@@ -713,13 +687,13 @@ same in both.
      - 29 min, 1.1 GB
      - ``make unit_place UNIT=yl_rtx_records``
    * - ``yl_tx_sched``
-     - 17,879
+     - 18,077
      - 751
      - 0
-     - 1,757
-     - +201.6 ps
-     - f05bc56
-     - 14 min, 0.9 GB
+     - 1,797
+     - +239.4 ps
+     - 9e9f313
+     - 4 min, 0.8 GB
      - ``make unit_place UNIT=yl_tx_sched``
    * - ``yl_spec_late``
      - 19,938
@@ -834,7 +808,7 @@ Every unit placed but ``yl_rtx_banks`` meets setup at WC after global
 placement. The worst path of each other unit starts at an input that drives
 logic in its arrival cycle: ``rx_word_i`` into ``rx_evt_o`` of
 ``yl_rx_parse`` (+261.4 ps), ``kill_i`` through to the output
-``rtx_req_pop_o`` of ``yl_tx_sched`` (+201.6 ps, with +372.4 ps for the worst
+``rtx_req_pop_o`` of ``yl_tx_sched`` (+239.4 ps, with +456.2 ps for the worst
 path into a flop, ``kill_i`` to ``sel_q``), ``bind_field_i`` into ``fix_q``
 of ``yl_spec_late`` (+168.7 ps), ``ord_commit_i`` into ``bank_free_o`` of
 ``yl_rtx_records`` (+605.8 ps), ``cmd_i`` into ``rto_q`` of
