@@ -187,7 +187,7 @@ Recovery and removal of the unit's flops are then checked. The reduced top of
 Synthesis results
 -----------------
 
-The figures below are from one run of ``make synth`` on commit f05bc56, whose
+The figures below are from one run of ``make synth`` on commit 9e9f313, whose
 RTL is that of this tree, on a shared machine with a layout job beside it.
 The design has no wire load model before placement, so routed slack will be
 lower.
@@ -198,31 +198,31 @@ lower.
    * - Quantity
      - Value
    * - cells (including 45 macros)
-     - 453,069
+     - 454,078
    * - flip-flops
      - 53,738 (34,346 with reset)
    * - memory macros
      - 33 ``fakeram_256x128``, 10 ``fakeregfile_128x64``, 2 ``fakeram7_64x256``
    * - area
-     - 110,522 µm²
+     - 110,517 µm²
    * - worst setup slack, WC / BC
-     - +576.0 ps / +1263.2 ps
+     - +503.1 ps / +1226.2 ps
    * - worst hold slack, WC
-     - −18.9 ps (80 endpoints, total −1497.2 ps)
+     - −18.9 ps (81 endpoints, total −1504.6 ps)
    * - worst hold slack, BC
-     - −10.0 ps (208 endpoints, total −1040.3 ps)
+     - −10.0 ps (209 endpoints, total −1044.7 ps)
    * - run time, peak memory
-     - 46 min for Yosys, ABC and OpenSTA, 3.2 GB
+     - 24 min for Yosys, ABC and OpenSTA, 3.2 GB
 
 Setup is met at both corners. The worst path runs from ``strat_value_i`` into
-the fixup registers ``fix_q`` of ``u_spec_tx.u_late`` (27 cells, +576.0 ps).
+the fixup registers ``fix_q`` of ``u_spec_tx.u_late`` (29 cells, +503.1 ps).
 The next run from ``walk_session_o`` of ``u_rtx.u_timers`` through the
-reclaim hold into ``pop_q`` of ``u_rtx.u_records`` (+604.8 ps), and from
-``live_o`` of ``u_spec_tx.u_arm`` into the published state registers of
-``u_tcp_state`` (+606.2 ps). The run on commit d4d24bd, before the send-port
-fixes, gave +579.7 ps on the reclaim hold path, and the run on efcdd5b,
-before the bind's fixup sum was restructured and the state unit was
-re-pipelined, gave +83.6 ps.
+reclaim hold into ``pop_q`` of ``u_rtx.u_records`` (+565.0 ps), and from
+``cand_session_o`` of ``u_spec_tx.u_arm`` into its own busy bits
+(+569.7 ps). The worst path of ``u_tx_sched`` runs from ``tx_take_o`` into
+``prep_desc_o`` (+637.4 ps). The RTL of ``yl_spec_tx`` is the same as in the
+run on commit f05bc56, which gave +576.0 ps on the first path, so the
+synthesis of an unchanged unit varies by about 70 ps from run to run.
 
 Hold fails before the clock tree is built, mostly where an input port drives a
 flop directly (``xgmii_rxd_i`` into ``u_mac_rx``, ``strat_op_i`` and
@@ -887,6 +887,10 @@ setup slack.
        withdrawn
      - +604.8 ps
      - ``make synth`` on commit f05bc56
+   * - the same path, whole design, before placement, RTL of the two units
+       unchanged
+     - +565.0 ps
+     - ``make synth`` on commit 9e9f313
    * - ``head_i`` to ``reclaim_hold_o``
      - +535.1 ps
      - ``make unit_place UNIT=yl_rtx_timers`` on commit f05bc56
