@@ -6,6 +6,7 @@ task automatic run_send_test(string name, output bit found);
     "syn_ack_at_rto_tick":      syn_ack_at_rto_tick();
     "answers_while_ack_waits":  answers_while_ack_waits();
     "fin_acked_during_go_back": fin_acked_during_go_back();
+    "fin_acked_at_decision":    fin_acked_at_decision();
     default: found = 0;
   endcase
 endtask
@@ -746,5 +747,200 @@ task automatic fin_acked_during_go_back();
     send_fail($sformatf("only %0d of %0d trials had the FIN resend still waiting when its ACK was applied", exercised,
                         trials));
   check_registers(picked[0:SEND_BUSY-1]);
+  env.close_counters(counters);
+endtask
+
+// FIN resend lowered at its decision
+
+// Cycles after a tick at which a trial closes its session, and before the FIN's expiry tick at which
+// the busy sessions' orders are queued, so that the long frame is on the wire at the expiry
+localparam int SEND_CLOSE_PHASE = 30;
+localparam int SEND_ORDER_LEAD  = 250;
+
+// Cycles from the /S/ of the first short frame to that of the third, at 17.25 cycles a frame
+localparam int SEND_SHORT_SPAN = 35;
+
+// Busy sessions send one 1400-byte order and three 60-byte orders, and their peers hold their ACKs
+// meanwhile. The lost FIN expires while the long frame is on the wire, and its resend loses to the
+// data class until the last short frame starts and frees the prep slot, where it is decided. The ACK
+// of the FIN ends offset cycles from that frame's /S/. The FIN carried rcv_nxt and the ACK calls for
+// no answer, so no pure ACK is owed, and once the FIN is acknowledged no resend is owed either. From
+// the lost FIN up to the peer's FIN the session may therefore send nothing but a FIN resend that
+// starts no later than SEND_FIN_WITHDRAWN cycles after the ACK's last FCS byte.
+task automatic send_pick_trial(toe_session f, toe_session busy[$], int offset, output bit pending,
+                               output int achieved);
+  int        mark;
+  int        events_from;
+  int        fin;
+  int        last;
+  int        resends;
+  longint    expiry;
+  longint    expiry_event;
+  longint    long_start;
+  longint    short_start;
+  longint    c;
+  longint    triggers[$];
+  string     names[$];
+  yl_frame   ack;
+  yl_rx_item item;
+  string     key;
+  string     tag;
+
+  pending  = 0;
+  achieved = 0;
+  send_open_one(f);
+  key         = session_key(f);
+  events_from = event_codes.size();
+
+  // Close at a fixed phase and lose the FIN
+  wait_until(tick_after(now_cycle(), 1) + SEND_CLOSE_PHASE);
+  mark = wire_frames.size();
+  env.own_checks[f.index] = 1;
+  env.close_session(f);
+  next_wire_frame(f, mark, 2000, fin);
+  if (fin < 0 || wire_frames[fin].flags != (TCP_FIN | TCP_ACK) || wire_frames[fin].seq != f.commit_tail ||
+      wire_frames[fin].ack != f.rcv_nxt) begin
+    send_fail($sformatf("session %0d: no FIN at %08x/%08x after CLOSE", f.index, f.commit_tail, f.rcv_nxt));
+    return;
+  end
+  f.fin_sent = 1;
+  f.snd_nxt  = f.commit_tail + 1;
+  f.state    = TCP_FIN_WAIT_1;
+  expiry     = tick_after(wire_starts[fin], env.globals.rto_init);
+
+  // Long frame across the expiry tick, short frames behind it
+  wait_until(expiry - SEND_ORDER_LEAD);
+  foreach (busy[i]) rtx_hold_peer(busy[i]);
+  mark = wire_frames.size();
+  env.queue_order(busy[0].index, 1400);
+  for (int i = 1; i < busy.size(); i++) env.queue_order(busy[i].index, 60);
+  ackt_next_start(now_cycle(), 2000, long_start);
+  ackt_next_start(long_start, 2000, short_start);
+  if (short_start < 0) begin
+    send_fail($sformatf("session %0d: the busy sessions sent no frames", f.index));
+    return;
+  end
+
+  // ACK of the FIN around the start of the last short frame
+  ack = env.peer_frame(f, TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
+  ackt_send_at(ack, f.index, short_start + SEND_SHORT_SPAN + offset, item);
+  c         = item.fcs_cycle;
+  f.snd_una = f.commit_tail + 1;
+  f.state   = TCP_FIN_WAIT_2;
+
+  // Last of the busy frames, which the round robin orders
+  wait_until(c + 100);
+  foreach (busy[i]) rtx_release_peer(busy[i]);
+  last = -1;
+  for (int w = mark; w < wire_frames.size(); w++)
+    foreach (busy[i]) if (wire_keys[w] == session_key(busy[i])) last = w;
+  if (last < 0) begin
+    send_fail($sformatf("session %0d: no frames of the busy sessions", f.index));
+    return;
+  end
+  achieved     = int'(c - wire_starts[last]);
+  expiry_event = first_event_cycle(f.index, EVT_RETRANSMIT, events_from);
+  tag = $sformatf("session %0d, ACK of the FIN ends %0d cycles from the last short frame's /S/ at %0d", f.index,
+                  achieved, wire_starts[last]);
+  if (expiry_event < expiry || expiry_event > short_start)
+    send_fail($sformatf("%s: RETRANSMIT event of the lost FIN at cycle %0d, expected from the tick at %0d to the second busy frame at %0d",
+                        tag, expiry_event, expiry, short_start));
+
+  // Nothing owed from the lost FIN on
+  wait_until(c + 400);
+  resends = 0;
+  for (int w = fin + 1; w < wire_frames.size(); w++) begin
+    yl_frame g;
+    if (wire_keys[w] != key) continue;
+    g = wire_frames[w];
+    if (g.flags == (TCP_FIN | TCP_ACK) && g.seq == f.commit_tail && g.ack == f.rcv_nxt &&
+        wire_starts[w] <= c + SEND_FIN_WITHDRAWN) begin
+      resends++;
+      f.rtx_frames++;
+    end else begin
+      send_fail($sformatf("%s: %s at cycle %0d, %0d cycles after the ACK of its FIN, with nothing owed", tag,
+                          g.describe(), wire_starts[w], wire_starts[w] - c));
+    end
+  end
+  pending = expiry_event >= 0 && expiry_event < short_start && resends == 0;
+  env.note($sformatf("  %s: RETRANSMIT at %0d, long frame from %0d, %0d FIN resends, %s", tag, expiry_event,
+                     long_start, resends, pending ? string'("resend still owed at the ACK") : string'("not placed")));
+
+  // Close the peer's side, which the session answers once
+  mark = wire_frames.size();
+  ack  = env.peer_frame(f, TCP_FIN | TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
+  item = env.send_frame(ack, f.index);
+  rtx_wait_fcs(item);
+  f.peer_snd_nxt += 1;
+  f.rcv_nxt      += 1;
+  f.ack_valid     = 1;
+  f.last_ack      = f.rcv_nxt;
+  f.expect_event(EVT_PEER_CLOSED, 0, item.fcs_cycle);
+  env.enter_time_wait(f, item.fcs_cycle);
+  env.wait_quiet();
+  triggers.push_back(item.fcs_cycle);
+  names.push_back("the peer's FIN");
+  send_check_answers(f, mark, triggers, names, f.rcv_nxt, 1, 200, tag);
+  env.own_checks[f.index] = 0;
+endtask
+
+task automatic fin_acked_at_decision();
+  int unsigned picked[$];
+  toe_session  busy[$];
+  int          placed[int];
+  int          trials;
+  int          owed;
+  string       text;
+
+  ackt_start_monitors();
+  env.throttle_rx = 0;
+  env.orders.gap_percent = 0;
+  rtx_timers(6, 48, 10);
+  void'(pick_sessions(25, picked));
+  for (int i = 0; i < 4; i++) begin
+    busy.push_back(env.sessions[picked[i]]);
+    busy[i].vlan_en           = 0;
+    busy[i].mss               = 1460;
+    busy[i].peer_mss          = 1460;
+    busy[i].peer_shift_option = 0;
+    busy[i].peer_sends_wscale = 1;
+  end
+  open_all(picked[0:3]);
+  env.wait_quiet();
+
+  // Calibrate the receive lane with the ACK of new data, because tshark flags a repeated ACK
+  rtx_hold_peer(busy[0]);
+  env.queue_order(busy[0].index, 60);
+  rtx_wait_sent(busy[0]);
+  env.wait_cycles(50);
+  bnd_rx_calibrate(busy[0]);
+  busy[0].peer_silent = 0;
+  busy[0].ack_policy  = ACK_AT_ONCE;
+
+  // One trial per offset, each with a session of its own
+  trials = 0;
+  owed   = 0;
+  for (int offset = -16; offset <= 4; offset++) begin
+    bit pending;
+    int achieved;
+    phase($sformatf("trial %0d: session %0d closes, ACK of its FIN %0d cycles from the last busy frame", trials + 1,
+                    picked[4 + trials], offset));
+    send_pick_trial(env.sessions[picked[4 + trials]], busy, offset, pending, achieved);
+    trials++;
+    if (!pending) continue;
+    owed++;
+    placed[achieved] = placed.exists(achieved) ? placed[achieved] + 1 : 1;
+  end
+
+  // An ACK changes the request register 6 or 7 cycles after its last FCS byte, so offsets from -12 to 0
+  // move the FIN request in every cycle around the decision
+  text = "";
+  foreach (placed[offset]) text = {text, $sformatf(" %0d", offset)};
+  env.note($sformatf("%0d of %0d trials had the FIN resend owed at its ACK, which ended at offsets:%s", owed, trials,
+                     text));
+  for (int offset = -12; offset <= 0; offset++)
+    if (!placed.exists(offset))
+      send_fail($sformatf("no ACK of a FIN whose resend was owed ended %0d cycles from the last busy frame", offset));
+  check_registers(picked[0:3]);
   env.close_counters(counters);
 endtask
