@@ -5,7 +5,10 @@ The plan of the block was reviewed twice before design work, by readers who
 had only the requirements and the plan, and the first landed RTL was reviewed
 as code (see `Code review`_). The recheck and withdrawal of decided frames and
 the take record were reviewed by a reader who had no part in them, from the
-documents with the RTL at hand and without simulation (C-49 to C-51). Each
+documents with the RTL at hand and without simulation (C-49 to C-51). The
+request check at the scheduler's decision was reviewed from the RTL of the
+transmit path and its feeders, read in full, with scratch simulations of the
+cases found (C-52, C-53). Each
 finding below is a failing case that was worked through the plan or the RTL,
 with the fix that was made and the test or run that covers it. Rows marked
 *open* are in the known-issues list of the README.
@@ -605,6 +608,38 @@ Code review
        its note, so the withdrawal of a SYN, FIN or probe no longer requested
        and of data whose request fell is not explored formally.
      - test gap
-     - *open*. Those withdrawals are covered in simulation only.
-     - ``unit/tx/sched`` ``sched_recheck``, ``top/syn_ack_at_rto_tick``,
-       ``top/fin_acked_during_go_back``, ``top/window_closed_in_reservation``
+     - *open*. Those withdrawals, the withdrawal of a pure ACK and the check
+       of a pick's request at the decision are covered in simulation only.
+     - ``unit/tx/sched`` ``sched_recheck`` and ``sched_pick_fall``,
+       ``top/syn_ack_at_rto_tick``, ``top/fin_acked_during_go_back``,
+       ``top/window_closed_in_reservation``
+   * - C-52
+     - A control request that falls between the scheduler's pick and its
+       decision leaves as a pure ACK that nothing owes, because the kind of
+       a session that owes nothing reads as ``CTL_ACK``. The FIN resend whose
+       ACK arrives in the two cycles before its decision is one such case,
+       and a peer with data outstanding counts the frame as a duplicate ACK.
+       A decided pure ACK also left after its session had closed.
+     - protocol violation, low
+     - The decision takes a control or data pick only while its request is
+       still high, and the recheck withdraws a decided pure ACK once its
+       session requests no control frame.
+     - ``top/fin_acked_at_decision``, ``top/no_ack_after_close``,
+       ``top/fin_acked_during_go_back`` (TIME_WAIT ends before the ACK
+       starts), ``unit/tx/sched`` ``sched_pick_fall``
+   * - C-53
+     - A probe timer expiry applied before the note of the session's FIN
+       keeps the probe requested while a receive event of the session holds
+       the FIN's note back, because the probe request reads the state, which
+       becomes FIN_WAIT_1 only with that note. A probe then follows the FIN.
+     - protocol violation, low
+     - *open*. The probe request is not gated by the FIN sent flag.
+     - none (seen in scratch runs of the state unit and the scheduler)
+   * - C-54
+     - The top-level scoreboard excuses one repeated pure ACK with nothing
+       owed for every ACK credit of the session, and the credits left by
+       pure ACKs that answer a segment on a busy port never expire, so a
+       random test passes with such a frame.
+     - check gap
+     - *open*.
+     - none

@@ -277,23 +277,40 @@ Each line is a failing case, a missed target or a feature not yet built.
   spans a reset after which the sessions reopen with the same ISS on the same
   ports, and the check cannot tell where the reset was
   (`dv/top/tcp_analysis_allowed.txt`).
-- A sweep of the lossy-peer tests over 12 seed offsets each, beyond the
-  listed ones, fails on seeds that `make test` does not run: an
-  ORDER_DROPPED event with reason ROOM where the session model expects none
-  (`peer_lossy_a` at offset 402, `peer_lossy_b` at 510 and `peer_lossy_c`
-  at 510, and on the RTL of commit d847e3f, before the send-port fixes, at
-  a 407, b 511 and c 609), a resend that the model sees before any RTO or
-  third duplicate ACK (a 407, b 508, b 510 and c 614, and on d847e3f at
-  b 504 and b 508 to 510), and no speculative frame in `peer_lossy_c` at 406.
-  None of them has been diagnosed, so it is not known whether the engine or
-  the model is wrong.
+- The lossy-peer tests fail on seed offsets that `make test` does not run.
+  Each of `peer_lossy_a`, `_b` and `_c` was run at the 39 offsets 401 to 413,
+  502 to 514 and 603 to 615, and 21 of the 117 runs fail: an ORDER_DROPPED
+  event with reason ROOM where the session model expects none (a 504, a 513,
+  b 404, b 610, c 510, c 513), a resend that the model sees before any RTO or
+  third duplicate ACK (b 405, b 412, b 510, b 609, b 611, c 614), no
+  speculative frame (a 507, c 406, c 506, c 612), five RETRANSMIT events for
+  three retransmission episodes (a 612), the capture flag partial_ack, not
+  listed for these tests (c 410, c 502, c 507), and a sent frame that tshark
+  decodes as a malformed S101 message on port 9000 although its FCS and TCP
+  checksum are correct (c 514). None has been diagnosed, so it is not known whether the engine or the model is
+  wrong.
+- The scoreboard excuses a pure ACK that repeats the last ACK with nothing
+  owed if the session holds an ACK credit, and a credit is left by most
+  pure ACKs that answer a segment on a busy port and never expires
+  (`check_pure_ack` in `dv/top/tb_toe_env_pkg.sv`). A random test can
+  therefore pass with one unasked pure ACK per credit. Sessions that a test
+  checks itself skip this check.
+- A window probe can leave after the session's FIN. The probe request of
+  `yl_tcp_state` reads the session state, which becomes FIN_WAIT_1 only when
+  the FIN's note is applied, and that waits while a receive event of the
+  session is in the pipeline. A probe timer expiry applied before the FIN's
+  note then keeps the probe requested for as long as a peer segment holds
+  the note back, and a probe with sequence `snd_una - 1` can follow the FIN
+  (review finding C-53). This was found by reading the RTL and seen in
+  scratch runs of the state unit and the scheduler, not in a top-level test.
 - In SYN_SENT, a second unacceptable ACK whose event is applied in the
   cycle of the RST answer's decision or the cycle before gets no RST of its
   own, because it is merged into the answer to the first, which carries the
   first ACK's value (review finding C-49).
 - The scheduler proof lowers a control or data request only at its note, so
-  the withdrawal of a SYN, FIN or probe no longer requested and of data
-  whose request fell is checked in simulation only (review finding C-51).
+  the withdrawal of a SYN, FIN, probe or pure ACK no longer requested, of
+  data whose request fell, and the check of a pick's request at the decision
+  are checked in simulation only (review finding C-51).
 - The `tx_sched` proof took 128 to 281 s in the runs of this tree against
   its 600 s limit, and rewriting the scheduler's covered-resend compare with
   the package's `seq_le`, which is the same logic, made it time out, so the
