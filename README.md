@@ -294,7 +294,7 @@ Each line is a failing case, a missed target or a feature not yet built.
   pure ACKs that answer a segment on a busy port and never expires
   (`check_pure_ack` in `dv/top/tb_toe_env_pkg.sv`). A random test can
   therefore pass with one unasked pure ACK per credit. Sessions that a test
-  checks itself skip this check.
+  checks itself skip this check (review finding C-54).
 - A window probe can leave after the session's FIN. The probe request of
   `yl_tcp_state` reads the session state, which becomes FIN_WAIT_1 only when
   the FIN's note is applied, and that waits while a receive event of the
