@@ -6,6 +6,7 @@ task automatic run_hold_test(string name, output bit found);
     "pure_ack_around_commit":       pure_ack_around_commit();
     "window_closed_in_reservation": window_closed_in_reservation();
     "covered_resend_in_reservation": covered_resend_in_reservation();
+    "no_ack_after_close":           no_ack_after_close();
     default: found = 0;
   endcase
 endtask
@@ -796,6 +797,381 @@ task automatic covered_resend_in_reservation();
     if (cases[0] == 0 || cases[2] == 0) env.error("the sweep missed the ACK up to L - 7 or from L + 2");
     env.note($sformatf("%0d of %0d cases failed%s%s", failures.size(), offsets.size(),
                        (list == "") ? "" : ", ACK ending n +", list));
+  end
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Pure ACK of a session that closes while the ACK waits for the port
+
+localparam int HOLD_CLOSE_LONG = 1460;
+localparam int HOLD_CLOSE_SHORT = 1000;
+localparam int HOLD_CLOSE_DATA = 40;
+
+// The segment that calls for the ACK is handed over this many cycles after the last beat of the short
+// order, so that the short order's frame is decided before the ACK is requested
+localparam int HOLD_CLOSE_TRIGGER_AFTER = 20;
+
+// An accepted RST with its last FCS byte in cycle c kills the session in c + 4 or c + 5, and the ACK of the
+// FIN in LAST_ACK takes the same receive path. The closed session owes no RST, so its control request falls
+// in the kill cycle n, and a decided pure ACK is withdrawn unless its tx_start is in n + 2 or earlier. With
+// /S/ one cycle after tx_start, a pure ACK with /S/ by c + 7 must leave, and one with /S/ in c + 9 or later
+// must not.
+localparam int HOLD_KILL_FIRST = 4;
+localparam int HOLD_KILL_LAST = 5;
+localparam int HOLD_CLOSE_KEPT = 7;
+localparam int HOLD_CLOSE_WITHDRAWN = 9;
+
+localparam int HOLD_CLOSE_RST = 0;
+localparam int HOLD_CLOSE_LAST_ACK = 1;
+
+// Where the closing segment lands against the pure ACK
+localparam int HOLD_WHEN_UNPLACED = 0;
+localparam int HOLD_WHEN_BEFORE = 1;
+localparam int HOLD_WHEN_AT = 2;
+localparam int HOLD_WHEN_WAITING = 3;
+localparam int HOLD_WHEN_STARTING = 4;
+localparam int HOLD_WHEN_STARTED = 5;
+
+localparam int HOLD_NO_ACK = -1000000;
+
+function string hold_close_kind(int kind);
+  return (kind == HOLD_CLOSE_RST) ? "RST in ESTABLISHED" : "ACK of the FIN in LAST_ACK";
+endfunction
+
+function string hold_when_name(int when);
+  case (when)
+    HOLD_WHEN_BEFORE:   return "killed before the ACK's decision";
+    HOLD_WHEN_AT:       return "kill and decision in either order";
+    HOLD_WHEN_WAITING:  return $sformatf("ACK decided, no /S/ possible before c + %0d", HOLD_CLOSE_WITHDRAWN);
+    HOLD_WHEN_STARTING: return "killed as the ACK starts";
+    HOLD_WHEN_STARTED:  return $sformatf("ACK starts by c + %0d", HOLD_CLOSE_KEPT);
+    default:            return "not placed";
+  endcase
+endfunction
+
+// Index of the data frame of a session at a sequence number from wire index from, -1 when none
+function int hold_find_data(toe_session s, bit [31:0] seq, int from);
+  for (int i = from; i < wire_frames.size(); i++)
+    if (wire_keys[i] == session_key(s) && wire_frames[i].seq == seq && wire_frames[i].payload.size() != 0) return i;
+  return -1;
+endfunction
+
+// One case. Session y sends a long order and z a shorter one behind it, both left unacknowledged, so that
+// z's frame is decided while y's is on the wire. Session s then receives a segment that calls for a pure
+// ACK, which is decided in the cycle z's frame starts and waits behind it. The closing segment of s (an RST
+// in ESTABLISHED, or the ACK of its FIN in LAST_ACK) ends in c, offset cycles from the decision as lead
+// predicts it from the /S/ of y's frame, or well after z's frame with late set.
+task automatic hold_close_trial(toe_session s, toe_session y, toe_session z, int kind, int offset, bit late, int lead,
+                                output int when, output int sent_at, output int measured_lead,
+                                output int measured_span);
+  yl_frame     f;
+  yl_frame     g;
+  yl_rx_item   trigger;
+  yl_rx_item   closing;
+  yl_rx_beat   beat;
+  bytes_t      data;
+  bytes_t      group;
+  string       key;
+  string       tag;
+  string       seen;
+  longint      from;
+  longint      first_start;
+  longint      z_last;
+  longint      a;
+  longint      c;
+  longint      target;
+  longint      decision;
+  longint      z_end;
+  int          mark;
+  int          fin;
+  int          first;
+  int          second;
+  int          ack_index;
+  int          good;
+  int          bad;
+  int unsigned errors_before;
+  bit          placed;
+  bit          owed;
+  bit          busy;
+  bit [31:0]   value;
+  bit [31:0]   want_seq;
+  bit [31:0]   want_ack;
+  bit [31:0]   y_seq;
+  bit [31:0]   z_seq;
+
+  when          = HOLD_WHEN_UNPLACED;
+  sent_at       = HOLD_NO_ACK;
+  measured_lead = -1;
+  measured_span = -1;
+  errors_before = env.error_count;
+  key           = session_key(s);
+
+  // Take session s to CLOSE_WAIT through the peer's FIN
+  if (kind == HOLD_CLOSE_LAST_ACK) begin
+    s.peer_fin_queued = 1;
+    from = now_cycle();
+    while (s.state != TCP_CLOSE_WAIT && now_cycle() - from < 5000) @(posedge env.misc.clk);
+    if (s.state != TCP_CLOSE_WAIT) begin
+      env.error($sformatf("session %0d not in CLOSE_WAIT 5000 cycles after the peer's FIN was queued", s.index));
+      return;
+    end
+    env.wait_quiet();
+  end
+
+  // Check session s in the test from here on
+  while (env.own_rx.try_get(beat)) ;
+  env.own_checks[s.index] = 1;
+  mark = wire_frames.size();
+
+  // Close, and leave the engine's FIN unacknowledged for now
+  if (kind == HOLD_CLOSE_LAST_ACK) begin
+    env.close_session(s);
+    next_wire_frame(s, mark, 3000, fin);
+    if (fin < 0 || wire_frames[fin].flags != (TCP_FIN | TCP_ACK) || wire_frames[fin].seq != s.commit_tail ||
+        wire_frames[fin].ack != s.rcv_nxt) begin
+      env.error($sformatf("session %0d: no FIN %08x/%08x after CLOSE%s", s.index, s.commit_tail, s.rcv_nxt,
+                          (fin < 0) ? "" : {", sent ", wire_frames[fin].describe()}));
+      env.own_checks[s.index] = 0;
+      return;
+    end
+    s.fin_sent = 1;
+    s.snd_nxt  = s.commit_tail + 1;
+    s.state    = TCP_LAST_ACK;
+    mark       = fin + 1;
+  end
+  want_seq = s.snd_nxt;
+
+  // Queue the long order of y, then the short one of z
+  rtx_hold_peer(y);
+  rtx_hold_peer(z);
+  y_seq = y.commit_tail;
+  z_seq = z.commit_tail;
+  from  = now_cycle();
+  env.queue_order(y.index, HOLD_CLOSE_LONG);
+  env.queue_order(z.index, HOLD_CLOSE_SHORT);
+  ackt_next_start(from, 3000, first_start);
+  while (z.queued_bytes != 0 && now_cycle() - from < 3000) @(posedge env.misc.clk);
+  if (first_start < 0 || z.queued_bytes != 0 || z.segments.size() == 0 || z.segments[$].seq != z_seq) begin
+    env.error($sformatf("session %0d: orders of sessions %0d and %0d not taken and started", s.index, y.index,
+                        z.index));
+    env.own_checks[s.index] = 0;
+    return;
+  end
+  z_last = z.segments[$].committed;
+
+  // Call for the pure ACK with in-order data, or with the peer's FIN once more, which is out of order
+  wait_until(z_last + HOLD_CLOSE_TRIGGER_AFTER);
+  if (kind == HOLD_CLOSE_RST) begin
+    f = env.peer_frame(s, TCP_ACK | TCP_PSH, s.peer_snd_nxt, s.snd_nxt);
+    data = env.random_bytes(HOLD_CLOSE_DATA);
+    f.payload = data;
+    s.peer_snd_nxt += HOLD_CLOSE_DATA;
+    s.rcv_nxt      += HOLD_CLOSE_DATA;
+  end else begin
+    f = env.peer_frame(s, TCP_FIN | TCP_ACK, s.peer_snd_nxt - 1, s.snd_una);
+  end
+  want_ack = s.rcv_nxt;
+  trigger  = env.send_frame(f, s.index);
+  rtx_wait_fcs(trigger);
+  a = trigger.fcs_cycle;
+
+  // Close the session with an RST or the ACK of its FIN
+  if (kind == HOLD_CLOSE_RST) f = env.peer_frame(s, TCP_RST | TCP_ACK, s.peer_snd_nxt, s.snd_nxt);
+  else f = env.peer_frame(s, TCP_ACK, s.peer_snd_nxt, s.commit_tail + 1);
+  if (late) begin
+    from = now_cycle();
+    while (hold_find_data(z, z_seq, mark) < 0 && now_cycle() - from < 3000) @(posedge env.misc.clk);
+    target = now_cycle() + 60;
+  end else begin
+    target = first_start + lead + offset;
+  end
+  ackt_send_at(f, s.index, target, closing);
+  c = closing.fcs_cycle;
+  s.state      = TCP_CLOSED;
+  s.peer_state = PEER_CLOSED;
+  s.ack_due    = -1;
+  if (kind == HOLD_CLOSE_RST) begin
+    s.expect_event(EVT_RESET, 0, c);
+  end else begin
+    s.snd_una = s.commit_tail + 1;
+    s.expect_event(EVT_CLOSED, 0, c);
+  end
+
+  // Let z's frame and anything behind it end, then release the other peers
+  from = now_cycle();
+  while (hold_find_data(z, z_seq, mark) < 0 && now_cycle() - from < 3000) @(posedge env.misc.clk);
+  env.wait_cycles(100);
+  rtx_release_peer(y);
+  rtx_release_peer(z);
+  env.wait_cycles(200);
+
+  first  = hold_find_data(y, y_seq, mark);
+  second = hold_find_data(z, z_seq, mark);
+  tag = $sformatf("%s of session %0d ending in c = %0d, pure ACK requested by the segment ending in %0d",
+                  hold_close_kind(kind), s.index, c, a);
+  if (first < 0 || second < 0) begin
+    env.error($sformatf("%s: the order of session %0d or %0d was not sent", tag, y.index, z.index));
+    env.own_checks[s.index] = 0;
+    return;
+  end
+  decision      = wire_starts[second];
+  z_end         = wire_ends[second];
+  measured_lead = int'(decision - first_start);
+  measured_span = int'(z_end - decision);
+  tag = $sformatf("%s, z's frame /S/ D = %0d (c = D %s %0d)", tag, decision, (c < decision) ? "-" : "+",
+                  (c < decision) ? decision - c : c - decision);
+
+  // Walk every frame of session s since the case began
+  ack_index = -1;
+  seen      = "";
+  for (int i = mark; i < wire_frames.size(); i++) begin
+    if (wire_keys[i] != key) continue;
+    g = wire_frames[i];
+    seen = {seen, $sformatf(" [%s, /S/ c %s %0d]", g.describe(), (wire_starts[i] < c) ? "-" : "+",
+                            (wire_starts[i] < c) ? c - wire_starts[i] : wire_starts[i] - c)};
+    if (g.flags != TCP_ACK || g.payload.size() != 0 || g.seq != want_seq || g.ack != want_ack) begin
+      env.error($sformatf("%s: session %0d sent %s with /S/ in cycle %0d, expected at most a pure ACK %08x/%08x", tag,
+                          s.index, g.describe(), wire_starts[i], want_seq, want_ack));
+      continue;
+    end
+    if (ack_index >= 0) begin
+      env.error($sformatf("%s: second pure ACK of session %0d with /S/ in cycle %0d, one was owed", tag, s.index,
+                          wire_starts[i]));
+      continue;
+    end
+    ack_index = i;
+    sent_at   = int'(wire_starts[i] - c);
+
+    // Withdrawn by the recheck once the closed session requests no control frame
+    if (wire_starts[i] >= c + HOLD_CLOSE_WITHDRAWN)
+      env.error($sformatf("%s: pure ACK of the closed session %0d with /S/ in cycle %0d = c + %0d, expected it withdrawn from /S/ in c + %0d on",
+                          tag, s.index, wire_starts[i], sent_at, HOLD_CLOSE_WITHDRAWN));
+
+    // A frame is decided no earlier than the /S/ of the frame before it, and a killed session has no decision
+    if (wire_starts[i] > c && i > 0 && wire_starts[i-1] >= c + HOLD_KILL_LAST)
+      env.error($sformatf("%s: pure ACK of session %0d with /S/ in cycle %0d behind a frame that started in %0d, so decided after the kill in c + %0d at the latest",
+                          tag, s.index, wire_starts[i], wire_starts[i-1], HOLD_KILL_LAST));
+  end
+
+  // Place the case, with z's frame right behind y's and the ACK requested before z's frame starts
+  placed = second == first + 1 && wire_starts[first] == first_start &&
+           decision <= wire_ends[first] + FIRST_START_AFTER_END &&
+           a + ACK_RAISE_LAST + ANSWER_SEEN < decision && a > z_last;
+  owed = a + ACK_RAISE_LAST <= c && (ack_index < 0 || wire_starts[ack_index] > c);
+  busy = c >= wire_starts[first] && c <= z_end;
+  if (!placed) when = HOLD_WHEN_UNPLACED;
+  else if (c + HOLD_KILL_LAST <= decision) when = HOLD_WHEN_BEFORE;
+  else if (c + HOLD_KILL_FIRST <= decision) when = HOLD_WHEN_AT;
+  else if (z_end + 1 >= c + HOLD_CLOSE_WITHDRAWN) when = HOLD_WHEN_WAITING;
+  else if (z_end + FIRST_START_AFTER_END > c + HOLD_CLOSE_KEPT) when = HOLD_WHEN_STARTING;
+  else when = HOLD_WHEN_STARTED;
+  if (when inside {HOLD_WHEN_BEFORE, HOLD_WHEN_AT, HOLD_WHEN_WAITING} && !(owed && busy)) when = HOLD_WHEN_UNPLACED;
+  if (late && (!placed || c <= z_end))
+    env.error($sformatf("%s: the calibration case was not placed behind z's frame ending in %0d", tag, z_end));
+
+  // Require the ACK decided in D to leave once z's frame has ended, unless the kill can withdraw it
+  if (late || when == HOLD_WHEN_STARTED) begin
+    if (ack_index < 0 || wire_starts[ack_index] > z_end + FIRST_START_AFTER_END)
+      env.error($sformatf("%s: the pure ACK owed since the segment of cycle %0d did not start by %0d, %0d cycles after z's frame ended, frames seen:%s",
+                          tag, a, z_end + FIRST_START_AFTER_END, FIRST_START_AFTER_END, (seen == "") ? " none" : seen));
+  end
+
+  // Check the payload of the in-order segment
+  good = 0;
+  bad  = 0;
+  while (env.own_rx.try_get(beat)) begin
+    for (int lane = 0; lane < 8; lane++) if (beat.keep[lane]) group.push_back(beat.data[8*lane+:8]);
+    if (!beat.last) continue;
+    if (beat.good && group == data) good++;
+    else bad++;
+    group.delete();
+  end
+  if (good != ((kind == HOLD_CLOSE_RST) ? 1 : 0) || bad != 0)
+    env.error($sformatf("%s: m_rx delivered %0d good segments equal to the peer's data and %0d others, expected %0d and 0",
+                        tag, good, bad, (kind == HOLD_CLOSE_RST) ? 1 : 0));
+
+  read_state(s, value);
+  if (value[3:0] != TCP_CLOSED) env.error($sformatf("%s: STATE %08x, expected CLOSED", tag, value));
+  env.own_checks[s.index] = 0;
+  env.note($sformatf("  %s: %s, %s, %s", tag, (env.error_count != errors_before) ? "FAILED" : "ok",
+                     hold_when_name(when), (ack_index < 0) ? "no pure ACK" :
+                     $sformatf("pure ACK with /S/ in c %s %0d", (sent_at < 0) ? "-" : "+",
+                               (sent_at < 0) ? -sent_at : sent_at)));
+endtask
+
+task automatic no_ack_after_close();
+  int unsigned picked[$];
+  toe_session  s;
+  toe_session  y;
+  toe_session  z;
+  int          lead;
+  int          span;
+  int          measured_lead;
+  int          measured_span;
+  int          when;
+  int          sent_at;
+  int          offsets[$];
+  int          counts[2][6];
+  int          withdrawn[2];
+  int          starting_sent[2];
+  int          total;
+  int          index;
+
+  rtx_start_monitors();
+  env.throttle_rx           = 0;
+  env.payload.ready_percent = 100;
+  env.orders.gap_percent    = 0;
+  rtx_timers(1000, 4000, 4);
+  ackt_open(3, picked);
+  s = env.sessions[picked[0]];
+  y = env.sessions[picked[1]];
+  z = env.sessions[picked[2]];
+  phase("calibrate the receive driver");
+  bnd_rx_calibrate(s);
+
+  phase("calibration case: RST well after the pure ACK has left");
+  hold_close_trial(s, y, z, HOLD_CLOSE_RST, 0, 1, 0, when, sent_at, lead, span);
+  if (lead < 0 || span < 0) return;
+  env.note($sformatf("  z's frame starts %0d cycles after y's and ends %0d cycles after its own /S/", lead, span));
+  spec_reopen(s);
+
+  // Sweep the closing segment from well before the ACK's decision D to after the ACK's start
+  offsets = '{-30, -16, -8, -6, -5, -4, -3, -2, -1, 0, 1, 2, 4, 8, 16, 32, 64};
+  offsets.push_back(span - 16);
+  offsets.push_back(span - 12);
+  for (int k = span - 11; k <= span - 3; k++) offsets.push_back(k);
+  offsets.push_back(span);
+  offsets.push_back(span + 4);
+  offsets.push_back(span + 12);
+  total = 2 * offsets.size();
+  index = 0;
+  foreach (offsets[i]) begin
+    for (int kind = HOLD_CLOSE_RST; kind <= HOLD_CLOSE_LAST_ACK; kind++) begin
+      index++;
+      phase($sformatf("case %0d of %0d: %s of session %0d ending %0d cycles from the pure ACK's decision", index,
+                      total, hold_close_kind(kind), s.index, offsets[i]));
+      hold_close_trial(s, y, z, kind, offsets[i], 0, lead, when, sent_at, measured_lead, measured_span);
+      counts[kind][when]++;
+      if (when == HOLD_WHEN_WAITING && sent_at == HOLD_NO_ACK) withdrawn[kind]++;
+      if (when == HOLD_WHEN_STARTING && sent_at != HOLD_NO_ACK) starting_sent[kind]++;
+      spec_reopen(s);
+    end
+  end
+
+  // Report the placed cases, which must cover each side of the kill
+  for (int kind = HOLD_CLOSE_RST; kind <= HOLD_CLOSE_LAST_ACK; kind++) begin
+    for (int w = HOLD_WHEN_UNPLACED; w <= HOLD_WHEN_STARTED; w++)
+      env.note($sformatf("%s, %s: %0d cases", hold_close_kind(kind), hold_when_name(w), counts[kind][w]));
+    env.note($sformatf("%s: the decided pure ACK was withdrawn in %0d of %0d cases that allow no /S/ before c + %0d, and left in %0d of %0d cases killed as it starts",
+                       hold_close_kind(kind), withdrawn[kind], counts[kind][HOLD_WHEN_WAITING], HOLD_CLOSE_WITHDRAWN,
+                       starting_sent[kind], counts[kind][HOLD_WHEN_STARTING]));
+    if (counts[kind][HOLD_WHEN_WAITING] < 10)
+      env.error($sformatf("%s: only %0d cases closed the session with the pure ACK owed, decided and waiting behind z's frame",
+                          hold_close_kind(kind), counts[kind][HOLD_WHEN_WAITING]));
+    if (counts[kind][HOLD_WHEN_BEFORE] < 3 || counts[kind][HOLD_WHEN_STARTED] < 3)
+      env.error($sformatf("%s: %0d cases killed before the decision and %0d with the ACK started, expected 3 of each",
+                          hold_close_kind(kind), counts[kind][HOLD_WHEN_BEFORE], counts[kind][HOLD_WHEN_STARTED]));
   end
   check_registers(picked);
   env.close_counters(counters);
