@@ -211,9 +211,10 @@ alike. A stale frame sets the register ``prep_withdraw``, and ``yl_spec_build``
 drops the frame as it drops a frame of the armed session: ``prep_done`` falls
 in the same cycle, the template and bank reads finish, and the slot is freed
 without a ``tx_start``. The scheduler then clears ``in_flight`` and sends no
-note, so the request stays owed and is decided again. A request or
-``snd_una`` that changes in cycle ``n`` withdraws its frame unless the
-frame's ``tx_start`` is in ``n + 2`` or earlier. A frame reported on
+note, so the request stays owed and is decided again. A change of
+``ctl_req``, ``ctl_kind``, ``data_req`` or the ``snd_una`` of ``status`` at
+the scheduler's inputs in cycle ``n`` withdraws its frame unless the frame's
+``tx_start`` is in ``n + 2`` or earlier. A frame reported on
 ``tx_take`` is therefore either noted or withdrawn, and a later ``tx_take``
 of its session replaces a withdrawn one.
 
