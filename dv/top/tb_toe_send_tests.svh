@@ -33,6 +33,17 @@ localparam int SEND_OPEN_PHASE = 65;
 // starts after c + 10.
 localparam int SEND_FIN_WITHDRAWN = 10;
 
+// A decided pure ACK is withdrawn once its session's control request falls, unless its tx_start is at
+// most 2 cycles later, and its /S/ follows tx_start by one cycle. The request falls at TIME_WAIT's end,
+// which is no later than the CLOSED event on evt_*, so no ACK of the session may start more than 3
+// cycles after that event. The end itself can be as early as the TIME_WAIT-th tick after the peer's
+// FIN, so an ACK that starts up to 3 cycles after that tick is never withdrawn. Between the two bounds
+// the ports do not show when the request falls, and either outcome is taken.
+localparam int SEND_CLOSED_MARGIN = 3;
+
+// Trials with the peer's FIN in which the ACK of it must both leave and be withdrawn at least this often
+localparam int SEND_MIN_OUTCOME = 3;
+
 // Sessions whose go-backs keep the retransmit class busy, and the lengths of the segments each holds
 // unacknowledged, as many long segments as the 4 KiB bank takes
 localparam int SEND_BUSY = 9;
@@ -549,15 +560,48 @@ task automatic send_open_one(toe_session s);
   env.wait_quiet();
 endtask
 
+// First cycle by which a pure ACK owed for a segment ending in cycle fcs must have started on a free
+// port, by the environment's rule for every session, or -1 when the port was never free that long
+// before cycle limit. Frames of the session from index from that start before limit delay its
+// eligibility.
+function longint send_free_port_deadline(toe_session s, int from, longint fcs, longint limit);
+  string  key;
+  longint ready;
+  longint free_from;
+  longint free_to;
+  longint due;
+
+  // Session eligible and its answer seen
+  key   = session_key(s);
+  ready = fcs + ACK_RAISE_LAST + ANSWER_SEEN;
+  for (int w = from; w < wire_frames.size(); w++)
+    if (wire_keys[w] == key && wire_starts[w] < limit && wire_ends[w] + ELIGIBLE_AFTER_END > ready)
+      ready = wire_ends[w] + ELIGIBLE_AFTER_END;
+
+  // Scan the idle stretches of the lane up to cycle limit
+  free_from = wire_ends[from] + 1;
+  for (int w = from + 1; w <= wire_frames.size() && free_from < limit; w++) begin
+    free_to = (w < wire_frames.size()) ? wire_starts[w] - 1 : now_cycle() - 1;
+    if (free_to >= limit) free_to = limit - 1;
+    if (free_to >= ready) begin
+      due = ((free_from > ready) ? free_from : ready) + DECIDE_TO_START + ANSWER_SLACK + 1;
+      if (free_to >= due) return due;
+    end
+    if (w < wire_frames.size()) free_from = wire_ends[w] + 1;
+  end
+  return -1;
+endfunction
+
 // The busy sessions each commit three long segments that their peers leave unacknowledged, so with
 // RTO_MAX equal to RTO_INIT their go-backs keep the retransmit class busy. The FIN session is opened,
 // and closed once the first go-back has started. Its FIN is lost, and its expiry, seen as its
 // RETRANSMIT event, falls among the go-backs, where the FIN resend waits as a control frame behind
 // long frames. The ACK of the FIN (with the peer's FIN when to_time_wait is set) ends delay cycles
 // after the expiry tick, while the resend still waits. No FIN of the session may start more than
-// SEND_FIN_WITHDRAWN cycles after the ACK's last FCS byte.
+// SEND_FIN_WITHDRAWN cycles after the ACK's last FCS byte. The peer's FIN is answered by one pure ACK,
+// or by none when TIME_WAIT ends before that ACK can start, and answered is set or cleared to tell.
 task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit to_time_wait,
-                              output bit exercised, output int achieved);
+                              output bit exercised, output int achieved, output int answered);
   int        mark;
   int        events_from;
   int        fin;
@@ -567,6 +611,11 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
   longint    expiry_event;
   longint    tick;
   longint    c;
+  longint    peer_fin;
+  longint    answer_start;
+  longint    earliest_end;
+  longint    closed;
+  longint    forced;
   yl_frame   ack;
   yl_rx_item item;
   string     key;
@@ -575,6 +624,7 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
 
   exercised = 0;
   achieved  = -1;
+  answered  = -1;
   send_open_one(f);
   key         = session_key(f);
   mark        = wire_frames.size();
@@ -637,6 +687,7 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
   if (achieved < delay || achieved > delay + 10)
     send_fail($sformatf("%s: wanted %0d cycles after the expiry tick", tag, delay));
   f.snd_una = f.commit_tail + 1;
+  peer_fin = c;
   if (to_time_wait) begin
     f.peer_snd_nxt += 1;
     f.rcv_nxt      += 1;
@@ -657,16 +708,32 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
     f.rcv_nxt      += 1;
     f.expect_event(EVT_PEER_CLOSED, 0, item.fcs_cycle);
     env.enter_time_wait(f, item.fcs_cycle);
+    peer_fin = item.fcs_cycle;
   end
   f.ack_valid     = 1;
   f.last_ack      = f.rcv_nxt;
   f.rtx_allowance = 1;
   env.wait_quiet();
 
+  // Wait for the CLOSED event of TIME_WAIT's end
+  earliest_end = tick_after(peer_fin, env.globals.time_wait);
+  while (first_event_cycle(f.index, EVT_CLOSED, events_from) < 0 &&
+         now_cycle() < peer_fin + (env.globals.time_wait + 3) * TICK_CYCLES)
+    @(posedge env.misc.clk);
+  closed = first_event_cycle(f.index, EVT_CLOSED, events_from);
+  if (closed < 0) begin
+    send_fail($sformatf("%s: no CLOSED event after TIME_WAIT", tag));
+    return;
+  end
+  if (closed < earliest_end)
+    send_fail($sformatf("%s: CLOSED event at cycle %0d, before tick %0d after the peer's FIN at %0d", tag, closed,
+                        env.globals.time_wait, earliest_end));
+
   // Every frame of the session up to CLOSED
-  answers   = 0;
-  resends   = 0;
-  exercised = 1;
+  answers      = 0;
+  answer_start = -1;
+  resends      = 0;
+  exercised    = 1;
   for (int w = fin + 1; w < wire_frames.size(); w++) begin
     yl_frame g;
     if (wire_keys[w] != key) continue;
@@ -685,6 +752,7 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
       end
     end else if (g.flags == TCP_ACK && g.payload.size() == 0 && wire_starts[w] > c) begin
       answers++;
+      if (answers == 1) answer_start = wire_starts[w];
       if (g.seq != f.commit_tail + 1 || g.ack != f.rcv_nxt || answers > 1)
         send_fail($sformatf("%s: pure ACK %08x/%08x at cycle %0d, expected only one, at %08x/%08x, for the peer's FIN",
                             tag, g.seq, g.ack, wire_starts[w], f.commit_tail + 1, f.rcv_nxt));
@@ -692,7 +760,24 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
       send_fail($sformatf("%s: unexpected frame %s at cycle %0d", tag, g.describe(), wire_starts[w]));
     end
   end
-  if (answers == 0) send_fail($sformatf("%s: the peer's FIN was not acknowledged", tag));
+
+  // Check the ACK of the peer's FIN against TIME_WAIT's end
+  forced = send_free_port_deadline(f, fin, peer_fin, (answer_start < 0) ? now_cycle() : answer_start);
+  if (answer_start > closed + SEND_CLOSED_MARGIN)
+    send_fail($sformatf("%s: ACK of the peer's FIN started at cycle %0d from CLOSED, %0d cycles after the CLOSED event at %0d (limit %0d)",
+                        tag, answer_start, answer_start - closed, closed, SEND_CLOSED_MARGIN));
+  if (forced >= 0 && forced <= earliest_end + SEND_CLOSED_MARGIN && (answer_start < 0 || answer_start > forced))
+    send_fail($sformatf("%s: the peer's FIN ending at cycle %0d was not acknowledged by cycle %0d on a free port, while TIME_WAIT lasted at least up to tick %0d (ACK %s)",
+                        tag, peer_fin, forced, earliest_end,
+                        (answer_start < 0) ? string'("never sent") : $sformatf("at %0d", answer_start)));
+  answered = (answers != 0);
+  env.note($sformatf("  %s: peer's FIN ends at %0d, TIME_WAIT ends from tick %0d, CLOSED event at %0d, ACK of the FIN %s%s",
+                     tag, peer_fin, earliest_end, closed,
+                     (answer_start < 0) ? string'("withdrawn at TIME_WAIT's end") :
+                     (answer_start > earliest_end + SEND_CLOSED_MARGIN) ?
+                       $sformatf("starts at %0d, where the ports leave the order free", answer_start) :
+                       $sformatf("starts at %0d", answer_start),
+                     (forced < 0) ? string'("") : $sformatf(", a free port owed it by %0d", forced)));
   env.note($sformatf("  %s: %0d FIN resends, %s", tag, resends, exercised ?
                      string'("none started before the ACK's limit, so the resend waited while the ACK was applied") :
                      string'("the resend started before the ACK's limit")));
@@ -705,6 +790,7 @@ task automatic fin_acked_during_go_back();
   int          exercised;
   int          trials;
   int          next;
+  int          outcomes[2][2];
   string       placed;
 
   ackt_start_monitors();
@@ -727,17 +813,20 @@ task automatic fin_acked_during_go_back();
   trials    = 0;
   next      = SEND_BUSY;
   placed    = "";
+  outcomes  = '{default: 0};
   for (int delay = 20; delay <= 170; delay += 15) begin
     for (int to_time_wait = 0; to_time_wait < 2; to_time_wait++) begin
       toe_session f;
       bit         counted;
       int         achieved;
+      int         answered;
       f = env.sessions[picked[next++]];
       phase($sformatf("session %0d closes behind the go-backs of %0d sessions, ACK%s of its FIN %0d cycles after the expiry",
                       f.index, SEND_BUSY, to_time_wait ? string'(" and FIN") : string'(""), delay));
-      send_fin_trial(f, busy, delay, to_time_wait[0], counted, achieved);
+      send_fin_trial(f, busy, delay, to_time_wait[0], counted, achieved, answered);
       trials++;
       if (counted) exercised++;
+      if (answered >= 0) outcomes[to_time_wait][answered]++;
       placed = {placed, $sformatf(" %0d", achieved)};
     end
   end
@@ -746,6 +835,15 @@ task automatic fin_acked_during_go_back();
   if (exercised * 4 < trials * 3)
     send_fail($sformatf("only %0d of %0d trials had the FIN resend still waiting when its ACK was applied", exercised,
                         trials));
+
+  // Both outcomes of TIME_WAIT's end against the waiting ACK
+  env.note($sformatf("trials with the peer's FIN on the ACK of ours: ACK sent in %0d, withdrawn at TIME_WAIT's end in %0d",
+                     outcomes[1][1], outcomes[1][0]));
+  env.note($sformatf("trials with the peer's FIN later: ACK sent in %0d, withdrawn at TIME_WAIT's end in %0d",
+                     outcomes[0][1], outcomes[0][0]));
+  if (outcomes[1][1] < SEND_MIN_OUTCOME || outcomes[1][0] < SEND_MIN_OUTCOME)
+    send_fail($sformatf("trials with the peer's FIN on the ACK of ours sent the ACK in %0d and withdrew it in %0d, expected at least %0d each",
+                        outcomes[1][1], outcomes[1][0], SEND_MIN_OUTCOME));
   check_registers(picked[0:SEND_BUSY-1]);
   env.close_counters(counters);
 endtask
