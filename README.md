@@ -295,6 +295,13 @@ Each line is a failing case, a missed target or a feature not yet built.
   (`check_pure_ack` in `dv/top/tb_toe_env_pkg.sv`). A random test can
   therefore pass with one unasked pure ACK per credit. Sessions that a test
   checks itself skip this check (review finding C-54).
+- The specification gives no cycle, relative to `tick_i`, at which a
+  TIME_WAIT expiry lowers the session's requests, nor the delay from a state
+  change to its event on `evt_*`. `top/fin_acked_during_go_back` therefore
+  accepts either outcome for a pure ACK of the peer's FIN that starts
+  between three cycles after the earliest tick that can end TIME_WAIT and
+  three cycles after the CLOSED event, and one trial of the scheduler before
+  its request check at the decision falls in that window.
 - A window probe can leave after the session's FIN. The probe request of
   `yl_tcp_state` reads the session state, which becomes FIN_WAIT_1 only when
   the FIN's note is applied, and that waits while a receive event of the
