@@ -300,8 +300,8 @@ Each line is a failing case, a missed target or a feature not yet built.
   change to its event on `evt_*`. `top/fin_acked_during_go_back` therefore
   accepts either outcome for a pure ACK of the peer's FIN that starts
   between three cycles after the earliest tick that can end TIME_WAIT and
-  three cycles after the CLOSED event, and one trial of the scheduler before
-  its request check at the decision falls in that window.
+  three cycles after the CLOSED event, so a pure ACK sent from a CLOSED
+  session in that window passes the test.
 - A window probe can leave after the session's FIN. The probe request of
   `yl_tcp_state` reads the session state, which becomes FIN_WAIT_1 only when
   the FIN's note is applied, and that waits while a receive event of the
