@@ -165,11 +165,11 @@ and the whole top is not laid out (see known issues).
 | order packets taken, one session back to back and sessions alternating | one beat a cycle | 1.000 at the ingress alone and at the top (495 beats in 495 cycles, 1682 in 1682) | `make test` (`unit/host/ingress_rate`, `top/order_throughput_*`) |
 | order packets taken while the session's bank is read for transmit | one beat a cycle | 1.000 | `make test` (`unit/rtx/read_load`) |
 | receive latency, last FCS byte to the parser | at most 3 cycles | 3 cycles | `make test` (`unit/mac`) |
-| unit and top-level tests | all pass | 210 passed, 0 failed, none listed as a known failure | `make test` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.2% of lines and 99.2% of branches over 210 tests, 21 of 21 cover points hit | `make coverage` |
-| invariants 1 and 4 and bounded scheduler blocking at two sessions | proved | invariants 1 and 4 unbounded by k-induction; scheduler ownership and reservation unbounded by abc pdr; every class bound and the per-session bounds, counted over consecutive eligible decisions, unbounded by k-induction at two and at three sessions, with the pure-ACK release free; 5 proofs, 281 s for the longest (`tx_sched`) in a `.ci/run` on eight cores | `make formal` |
+| unit and top-level tests | all pass | 213 passed, 0 failed, none listed as a known failure | `make test` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.2% of lines and 99.2% of branches over 213 tests, 21 of 21 cover points hit | `make coverage` |
+| invariants 1 and 4 and bounded scheduler blocking at two sessions | proved | invariants 1 and 4 unbounded by k-induction; scheduler ownership and reservation unbounded by abc pdr; every class bound and the per-session bounds, counted over consecutive eligible decisions, unbounded by k-induction at two and at three sessions, with the pure-ACK release free; 5 proofs, 132 s for the longest (`tx_sched`) in a `.ci/run` on two cores | `make formal` |
 | one-line RTL faults caught | every enabled row killed, proved equivalent or waived with a reason; every RTL file with logic has two enabled rows, one in control where it has a control line | all 82 rows run: 71 killed, 9 proved equivalent by eqy (18, 30, 42, 44, 55, 57, 58, 67, 71), 2 waived (16, 22), no listed survivor; every RTL file with logic has two enabled rows, and one in control where it has a control line | `make mutants` |
-| `.ci/run` from a clean clone with an empty HOME on two cores | under 60 minutes | not met after two attempts, on commit df8faae: 80 minutes (79 min 56 s, tests 17 min, mutants 60 min), passing, with the other six cores running layout jobs; the first attempt, on commit 0ff771f, took 75 minutes and failed on an eqy proof time-out since fixed. Not measured on two cores for this tree, whose `.ci/run` on eight cores took 34 minutes (tests 9 min, formal 5 min, mutants 19 min) | `.ci/run` under `taskset -c 0,1` |
+| `.ci/run` from a clean clone with an empty HOME on two cores | under 60 minutes, aiming at half an hour | 44 minutes (43 min 34 s) on commit 1483dbc, passing: tests 10 min, formal 3 min, mutants 30 min, with the other cores of the machine idle | `.ci/run` under `taskset -c 0,1` |
 | clock, 425 MHz (2.353 ns), whole design before placement | no negative slack | setup +503.1 ps (WC, `strat_value_i` into `fix_q` of `yl_spec_late`), +1226.2 ps (BC); hold -18.9 ps on 81 endpoints (WC) and -10.0 ps on 209 (BC), input-to-flop paths before hold repair | `make synth` |
 | size at 32 sessions | | 454,078 cells, 53,738 flip-flops (34,346 with reset), 45 memory macros, 110,517 µm² | `make synth` |
 | units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +239.4 ps, `yl_rtx_records` +605.8 ps, `yl_rtx_timers` +127.7 ps, `yl_spec_late` +140.8 ps, `yl_tcp_state` +41.4 ps, `yl_spec_build` +769.8 ps, `yl_spec_tpl` +920.5 ps, `yl_spec_arm` +210.3 ps, `yl_host_ingress` +362.5 ps, `yl_host_egress` +1154.5 ps, `yl_host_events` +603.7 ps, `yl_spec_hdr` +913.7 ps, `yl_host_regs` +436.3 ps; `yl_rtx_banks` -1262.1 ps (see known issues) | `make unit_place` |
@@ -255,13 +255,10 @@ Each line is a failing case, a missed target or a feature not yet built.
   exactly. Kills two or more cycles either side are placed exactly.
 - The ACK target is read from the scheduler's request register inside the
   block, because no port shows the window the scheduler uses.
-- `.ci/run` took 80 minutes on two cores on commit df8faae against a target
-  of 60, after two attempts (the first, on commit 0ff771f, took 75 minutes
-  and failed on a proof time-out since fixed). This tree adds 14 tests and a
-  longer scheduler proof and has not been timed on two cores. `make mutants` takes 60 of them, because each
-  of the 82 rows builds its testbench in its own copy and each surviving row
-  runs its whole testbench. One build per testbench with the fault chosen at
-  run time would be needed to bring the run under 60 minutes.
+- `.ci/run` takes 44 minutes on two cores, inside the 60-minute limit but
+  not the half hour aimed at. `make mutants` takes 30 of them, because each
+  of the 82 rows builds its testbench in its own copy. One build per
+  testbench with the fault chosen at run time would shorten it.
 - The pipeline Murphi model covers one session and leaves out the peer's
   FIN, more than one committed byte, the window update rule, duplicate ACKs
   and probes. The exchange model finishes only cut to one order and one peer
@@ -318,7 +315,7 @@ Each line is a failing case, a missed target or a feature not yet built.
   the withdrawal of a SYN, FIN, probe or pure ACK no longer requested, of
   data whose request fell, and the check of a pick's request at the decision
   are checked in simulation only (review finding C-51).
-- The `tx_sched` proof took 128 to 281 s in the runs of this tree against
-  its 600 s limit, and rewriting the scheduler's covered-resend compare with
-  the package's `seq_le`, which is the same logic, made it time out, so the
-  proof's run time depends on the netlist's shape more than its size.
+- The run time of the `tx_sched` proof depends on the netlist's shape more
+  than its size. It took 37 to 132 s in the runs of this tree against its
+  600 s limit, and rewriting the scheduler's covered-resend compare with the
+  package's `seq_le`, which is the same logic, made it time out.
