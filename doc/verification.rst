@@ -617,34 +617,33 @@ the top, so that Verilator checks it in every test.
        ``rtx_withdrawn`` two cycles after its drop, and only a covered one
      - ``abc pdr``
      - unbounded
-     - 281 s
+     - 132 s
    * - ``tx_sched_wait``
      - ``yl_tx_sched``: the waiting bound of each ordinary class and of the
        data and control request of each session
      - k-induction, smtbmc yices
      - unbounded (induction length 4)
-     - 4 s
+     - 2 s
    * - ``tx_sched_wait3``
      - ``yl_tx_sched``: the same bounds at three sessions
      - k-induction, smtbmc yices
      - unbounded (induction length 4)
-     - 5 s
+     - 2 s
    * - ``tcp_seq``
      - ``yl_tcp_state``: invariant 1, the sequence space advances only on
        commit
      - k-induction, smtbmc yices
      - unbounded
-     - 67 s
+     - 27 s
    * - ``tcp_ack``
      - ``yl_tcp_state``: invariant 4, an ACK beyond ``snd_nxt`` is never
        accepted
      - k-induction, smtbmc bitwuzla
      - unbounded
-     - 61 s
+     - 23 s
 
-The times are the wall-clock times of the proofs in one ``.ci/run`` on eight
-cores of a shared machine, beside a synthesis run, where ``make formal`` took
-281 s in all.
+The times are the wall-clock times of the proofs in one ``.ci/run`` on two
+cores, where ``make formal`` took 155 s in all.
 
 Scheduler
 ~~~~~~~~~
