@@ -926,19 +926,12 @@ task automatic hold_close_trial(toe_session s, toe_session y, toe_session z, int
 
   // Close, and leave the engine's FIN unacknowledged for now
   if (kind == HOLD_CLOSE_LAST_ACK) begin
-    env.close_session(s);
-    next_wire_frame(s, mark, 3000, fin);
-    if (fin < 0 || wire_frames[fin].flags != (TCP_FIN | TCP_ACK) || wire_frames[fin].seq != s.commit_tail ||
-        wire_frames[fin].ack != s.rcv_nxt) begin
-      env.error($sformatf("session %0d: no FIN %08x/%08x after CLOSE%s", s.index, s.commit_tail, s.rcv_nxt,
-                          (fin < 0) ? "" : {", sent ", wire_frames[fin].describe()}));
+    send_close_fin(s, mark, 3000, fin);
+    if (fin < 0) begin
       env.own_checks[s.index] = 0;
       return;
     end
-    s.fin_sent = 1;
-    s.snd_nxt  = s.commit_tail + 1;
-    s.state    = TCP_LAST_ACK;
-    mark       = fin + 1;
+    mark = fin + 1;
   end
   want_seq = s.snd_nxt;
 

@@ -547,17 +547,42 @@ endtask
 
 // FIN resent after its ACK
 
-// Open one session with a full MSS, as ackt_open does
+// Open sessions with a full MSS, as ackt_open does
+task automatic send_open(int unsigned picked[$]);
+  foreach (picked[i]) begin
+    toe_session s;
+    s = env.sessions[picked[i]];
+    s.vlan_en           = 0;
+    s.mss               = 1460;
+    s.peer_mss          = 1460;
+    s.peer_shift_option = 0;
+    s.peer_sends_wscale = 1;
+  end
+  open_all(picked);
+  env.wait_quiet();
+endtask
+
 task automatic send_open_one(toe_session s);
   int unsigned one[$];
   one.push_back(s.index);
-  s.vlan_en           = 0;
-  s.mss               = 1460;
-  s.peer_mss          = 1460;
-  s.peer_shift_option = 0;
-  s.peer_sends_wscale = 1;
-  open_all(one);
-  env.wait_quiet();
+  send_open(one);
+endtask
+
+// Close a session, check that its next frame from wire index from is the FIN at commit_tail carrying
+// rcv_nxt, and move the model past it. fin is -1 when the check failed.
+task automatic send_close_fin(toe_session s, int from, int unsigned limit, output int fin);
+  env.close_session(s);
+  next_wire_frame(s, from, limit, fin);
+  if (fin < 0 || wire_frames[fin].flags != (TCP_FIN | TCP_ACK) || wire_frames[fin].seq != s.commit_tail ||
+      wire_frames[fin].ack != s.rcv_nxt) begin
+    send_fail($sformatf("session %0d: no FIN at %08x/%08x after CLOSE%s", s.index, s.commit_tail, s.rcv_nxt,
+                        (fin < 0) ? "" : {", sent ", wire_frames[fin].describe()}));
+    fin = -1;
+    return;
+  end
+  s.fin_sent = 1;
+  s.snd_nxt  = s.commit_tail + 1;
+  s.state    = (s.state == TCP_CLOSE_WAIT) ? TCP_LAST_ACK : TCP_FIN_WAIT_1;
 endtask
 
 // First cycle by which a pure ACK owed for a segment ending in cycle fcs must have started on a free
@@ -647,17 +672,8 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
     @(posedge env.misc.clk);
   end
   env.own_checks[f.index] = 1;
-  env.close_session(f);
-  next_wire_frame(f, mark, 4000, fin);
-  if (fin < 0 || wire_frames[fin].flags != (TCP_FIN | TCP_ACK) || wire_frames[fin].seq != f.commit_tail ||
-      wire_frames[fin].ack != f.rcv_nxt) begin
-    send_fail($sformatf("session %0d: no FIN at %08x/%08x after CLOSE%s", f.index, f.commit_tail, f.rcv_nxt,
-                        (fin < 0) ? "" : {", sent ", wire_frames[fin].describe()}));
-    return;
-  end
-  f.fin_sent = 1;
-  f.snd_nxt  = f.commit_tail + 1;
-  f.state    = TCP_FIN_WAIT_1;
+  send_close_fin(f, mark, 4000, fin);
+  if (fin < 0) return;
 
   // Expiry of the lost FIN, handled once its RETRANSMIT event is out
   from = now_cycle();
@@ -798,15 +814,7 @@ task automatic fin_acked_during_go_back();
   rtx_timers(30, 30, 8);
   void'(pick_sessions(SEND_BUSY + 2 * 11, picked));
   for (int i = 0; i < SEND_BUSY; i++) busy.push_back(env.sessions[picked[i]]);
-  foreach (busy[i]) begin
-    busy[i].vlan_en           = 0;
-    busy[i].mss               = 1460;
-    busy[i].peer_mss          = 1460;
-    busy[i].peer_shift_option = 0;
-    busy[i].peer_sends_wscale = 1;
-  end
-  open_all(picked[0:SEND_BUSY-1]);
-  env.wait_quiet();
+  send_open(picked[0:SEND_BUSY-1]);
   bnd_rx_calibrate(busy[0]);
 
   exercised = 0;
@@ -894,16 +902,8 @@ task automatic send_pick_trial(toe_session f, toe_session busy[$], int offset, o
   wait_until(tick_after(now_cycle(), 1) + SEND_CLOSE_PHASE);
   mark = wire_frames.size();
   env.own_checks[f.index] = 1;
-  env.close_session(f);
-  next_wire_frame(f, mark, 2000, fin);
-  if (fin < 0 || wire_frames[fin].flags != (TCP_FIN | TCP_ACK) || wire_frames[fin].seq != f.commit_tail ||
-      wire_frames[fin].ack != f.rcv_nxt) begin
-    send_fail($sformatf("session %0d: no FIN at %08x/%08x after CLOSE", f.index, f.commit_tail, f.rcv_nxt));
-    return;
-  end
-  f.fin_sent = 1;
-  f.snd_nxt  = f.commit_tail + 1;
-  f.state    = TCP_FIN_WAIT_1;
+  send_close_fin(f, mark, 2000, fin);
+  if (fin < 0) return;
   expiry     = tick_after(wire_starts[fin], env.globals.rto_init);
 
   // Long frame across the expiry tick, short frames behind it
@@ -995,16 +995,8 @@ task automatic fin_acked_at_decision();
   env.orders.gap_percent = 0;
   rtx_timers(6, 48, 10);
   void'(pick_sessions(25, picked));
-  for (int i = 0; i < 4; i++) begin
-    busy.push_back(env.sessions[picked[i]]);
-    busy[i].vlan_en           = 0;
-    busy[i].mss               = 1460;
-    busy[i].peer_mss          = 1460;
-    busy[i].peer_shift_option = 0;
-    busy[i].peer_sends_wscale = 1;
-  end
-  open_all(picked[0:3]);
-  env.wait_quiet();
+  for (int i = 0; i < 4; i++) busy.push_back(env.sessions[picked[i]]);
+  send_open(picked[0:3]);
 
   // Calibrate the receive lane with the ACK of new data, because tshark flags a repeated ACK
   rtx_hold_peer(busy[0]);
