@@ -37,6 +37,7 @@ module yl_tcp_state
     input  len_t                           unsent_len_i  [NumSessions],
     input  logic         [NumSessions-1:0] spec_busy_i,
     input  logic         [NumSessions-1:0] ing_open_i,
+    input  logic         [NumSessions-1:0] rtx_busy_i,
     input  refusal_t                       wnd_refusal_i,
     output sess_status_t                   status_o      [NumSessions],
     output logic         [NumSessions-1:0] data_req_o,
@@ -816,10 +817,13 @@ module yl_tcp_state
 
     assign rst_owed = req_q[s].rst != done_q[s].rst;
     assign syn_owed = fields_q[s].state == TCP_SYN_SENT && req_q[s].syn != done_q[s].syn;
+    // A resent FIN follows the segments of its go-back
     assign fin_owed = (fields_q[s].close_pending && data_state &&
         snd_nxt_q[s] == tail_q[s] && !spec_busy_i[s] && !ing_open_i[s]) ||
-        (fin_unacked(fields_q[s].state, fin_sent_q[s]) && req_q[s].fin != done_q[s].fin);
-    assign probe_owed = is_data_state(fields_q[s].state) && req_q[s].probe != done_q[s].probe;
+        (fin_unacked(fields_q[s].state, fin_sent_q[s]) && req_q[s].fin != done_q[s].fin &&
+         !rtx_busy_i[s]);
+    // The FIN's note ends probing before its injection moves the state
+    assign probe_owed = data_state && req_q[s].probe != done_q[s].probe;
     assign ack_owed = is_synchronized(
         fields_q[s].state
     ) && (!ack_sent_valid_q[s] || ack_sent_q[s] != fields_q[s].rcv_nxt ||

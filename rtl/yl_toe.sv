@@ -286,6 +286,7 @@ module yl_toe
     .unsent_len_i  (unsent_len),
     .spec_busy_i   (spec_busy),
     .ing_open_i    (ing_open),
+    .rtx_busy_i    (rtx_busy),
     .wnd_refusal_i (wnd_refusal),
     .status_o      (status),
     .data_req_o    (data_req),

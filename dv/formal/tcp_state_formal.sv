@@ -25,6 +25,7 @@ module tcp_state_formal
     input len_t                     unsent_len_1_i,
     input logic        [       1:0] spec_busy_i,
     input logic        [       1:0] ing_open_i,
+    input logic        [       1:0] rtx_busy_i,
     input refusal_t                 wnd_refusal_i
 );
 
@@ -80,6 +81,7 @@ module tcp_state_formal
       .unsent_len_i  (unsent_len),
       .spec_busy_i   (spec_busy_i),
       .ing_open_i    (ing_open_i),
+      .rtx_busy_i    (rtx_busy_i),
       .wnd_refusal_i (wnd_refusal_i),
       .status_o      (status),
       .data_req_o    (data_req),

@@ -25,6 +25,7 @@ interface tcp_state_if;
   len_t                  unsent_len   [NS];
   logic         [NS-1:0] spec_busy;
   logic         [NS-1:0] ing_open;
+  logic         [NS-1:0] rtx_busy;
   refusal_t              wnd_refusal;
   sess_status_t          status       [NS];
   logic         [NS-1:0] data_req;
@@ -111,6 +112,7 @@ module tb_tcp_state;
       .unsent_len_i  (ifc.unsent_len),
       .spec_busy_i   (ifc.spec_busy),
       .ing_open_i    (ifc.ing_open),
+      .rtx_busy_i    (ifc.rtx_busy),
       .wnd_refusal_i (ifc.wnd_refusal),
       .status_o      (ifc.status),
       .data_req_o    (ifc.data_req),
@@ -992,6 +994,7 @@ module tb_tcp_state;
       vif.unsent_len   = cur_unsent_len;
       vif.spec_busy    = cur_spec_busy;
       vif.ing_open     = cur_ing_open;
+      vif.rtx_busy     = '0;
       #1;
     endtask
 
