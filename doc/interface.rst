@@ -517,8 +517,9 @@ is in ``c + 6`` or later is aborted, one whose commit point is in ``c + 4``
 or earlier completes and is committed, and with the commit point in
 ``c + 5`` the order is free, so the frame is either aborted or committed.
 
-A CLOSE of the armed session disarms an armed frame and lets a frame
-on the wire complete before the FIN. A disarm, withdrawal or abort made by
+A CLOSE of the armed session disarms an armed frame, withdraws a committed
+frame whose /S/ is not yet on the lane, and lets a frame on the wire complete
+before the FIN. A disarm, withdrawal or abort made by
 the block raises ``strat_disarm_o`` for one cycle, in the cycle after the one
 in which it acts (``k + 1`` for an exit from ESTABLISHED), and an ARM_REFUSED
 event with reason ``REFUSE_NOT_ESTAB`` (exit from ESTABLISHED),
@@ -705,8 +706,8 @@ Requests that meet
        `Disarm`_ gives
    * - CANCEL in cycle ``t`` and an order packet of the session
      - a packet whose first beat is taken in ``t``, or in ``t + 1`` when the
-       CANCEL withdraws or aborts a committed frame, is dropped as
-       ODROP_SPEC, and a later one is decided without the frame
+       CANCEL aborts a frame on the lane, is dropped as ODROP_SPEC, and a
+       later one is decided without the frame
    * - CLOSE and an order packet still open
      - the FIN waits until the packet's last beat is committed or dropped
    * - an RST, ABORT or retry limit and an order packet still open

@@ -606,10 +606,10 @@ and send notes of the same session that are waiting for a free cycle of the
 event pipeline. A receive event enters the pipeline with its header, and a
 host command or expiry takes effect after every receive event that entered
 before it, so a command that arrives between a header and its event waits
-for the event. A CLOSE refuses ARMs with ``REFUSE_CLOSE_PEND`` and disarms an
-armed frame from its command pulse, without waiting for such an event.
-Back-to-back events of one session give the same result as if
-each had been applied alone, in order.
+for the event. A CLOSE refuses ARMs with ``REFUSE_CLOSE_PEND``, and disarms
+an armed frame or withdraws a committed one, from its command pulse, without
+waiting for such an event. Back-to-back events of one session give the same
+result as if each had been applied alone, in order.
 
 A send note of a session in the cycle of a receive event of that session, or
 in the cycle before it, is applied after the event. The event then sees
