@@ -362,8 +362,9 @@ covered the record restarted the timer.
 A third duplicate ACK (``ack_note_i.dup3``) queues a walk that resends only
 the oldest segment not wholly acknowledged, raises RETRANSMIT and leaves the
 timer alone. In SYN_SENT an expiry raises ``TMR_RTO`` and RETRANSMIT only,
-because ``yl_tcp_state`` resends the SYN, and it also resends a FIN on
-``TMR_RTO``.
+because ``yl_tcp_state`` resends the SYN. It also resends a FIN on
+``TMR_RTO``, once ``rtx_busy_o`` of the session is low, so the FIN follows
+the last segment of the go-back.
 
 ``tmr_evt_o`` carries one expiry a cycle, chosen round robin over the
 sessions, retry limit first, then RTO, probe and TIME_WAIT. ``evt_o``

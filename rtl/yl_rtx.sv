@@ -39,6 +39,7 @@ module yl_rtx
     input  logic                          rtx_withdrawn_i,
     input  session_t                      rtx_withdrawn_session_i,
     output logic        [NumSessions-1:0] rtx_busy_o,
+    output logic        [NumSessions-1:0] back_done_o,
     output tmr_evt_t                      tmr_evt_o,
     output evt_t                          evt_o
 );
@@ -132,6 +133,7 @@ module yl_rtx
       .rtx_withdrawn_i        (rtx_withdrawn_i),
       .rtx_withdrawn_session_i(rtx_withdrawn_session_i),
       .rtx_busy_o             (rtx_busy_o),
+      .back_done_o            (back_done_o),
       .reclaim_hold_o         (reclaim_hold),
       .tmr_evt_o              (tmr_evt_o),
       .evt_o                  (evt_o)

@@ -31,6 +31,7 @@ module yl_rtx_timers
     input  logic                          rtx_withdrawn_i,
     input  session_t                      rtx_withdrawn_session_i,
     output logic        [NumSessions-1:0] rtx_busy_o,
+    output logic        [NumSessions-1:0] back_done_o,
     output logic        [NumSessions-1:0] reclaim_hold_o,
     output tmr_evt_t                      tmr_evt_o,
     output evt_t                          evt_o
@@ -82,6 +83,9 @@ module yl_rtx_timers
   logic     [NumSessions-1:0] back_pend_q;
   logic     [NumSessions-1:0] fast_pend_q;
   logic     [NumSessions-1:0] on_wire_q;
+  logic     [NumSessions-1:0] back_skip;
+  logic     [NumSessions-1:0] back_done;
+  logic     [NumSessions-1:0] back_done_q;
 
   // Decoded inputs
   logic     [NumSessions-1:0] open_hit;
@@ -355,7 +359,8 @@ module yl_rtx_timers
                             (expire[s] && wait_q[s] && in_wait)) && !wait_hit[s];
         timeout_evt_q[s] <= (timeout_evt_q[s] && !evt_pick[s]) || rto_fire;
         fast_evt_q[s] <= (fast_evt_q[s] && !evt_pick[s]) || (dup_hit[s] && synced);
-        back_pend_q[s] <= ((back_pend_q[s] && !walk_start[s]) || (rto_fire && synced)) && synced;
+        back_pend_q[s] <= ((back_pend_q[s] && !walk_start[s] && !back_skip[s]) ||
+                           (rto_fire && synced)) && synced;
         fast_pend_q[s] <= ((fast_pend_q[s] && !walk_start[s]) || dup_hit[s]) && synced;
         if ((walk_q == WalkOffer) && rtx_req_pop_i && (walk_session_q == session_t'(s))) begin
           on_wire_q[s] <= 1'b1;
@@ -367,6 +372,10 @@ module yl_rtx_timers
 
     assign rtx_busy_o[s] = back_pend_q[s] || fast_pend_q[s] || on_wire_q[s] ||
                            ((walk_q != WalkIdle) && (walk_session_q == session_t'(s)));
+
+    // End at once a go-back with no sent record, so a lone FIN waits for no other walk
+    assign back_skip[s] = back_pend_q[s] && (head_i[s] == sent_i[s]) &&
+                          !((walk_q != WalkIdle) && (walk_session_q == session_t'(s)));
 
     `YL_ASSERT(a_start_backoff, start[s] |-> (backoff_q[s] == start_backoff), clk_i, rst_ni)
   end
@@ -436,6 +445,30 @@ module yl_rtx_timers
   // the walk has been sent yet
   assign walk_void = (walk_q != WalkIdle) && walk_sent_q && !walk_granted_q && rtx_withdrawn_i &&
                      (rtx_withdrawn_session_i == walk_session_q);
+
+  // Report a go-back that passed its last record, so its FIN is resent after the segments. A
+  // go-back that an ACK ended early or that a close stopped resends no FIN.
+  logic walk_done;
+
+  assign walk_done = !walk_fast_q && !walk_stop && !walk_void && walk_last &&
+                     (((walk_q == WalkCheck) && walk_acked) ||
+                      ((walk_q == WalkOffer) && (rtx_req_pop_i || (withdraw && walk_sent_q))));
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      back_done[s] = back_skip[s] || (walk_done && (walk_session_q == session_t'(s)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_done_q <= '0;
+    end else begin
+      back_done_q <= back_done & ~open_hit;
+    end
+  end
+
+  assign back_done_o = back_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

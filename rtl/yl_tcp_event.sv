@@ -272,7 +272,6 @@ module yl_tcp_event
       INJ_RTO: begin
         inj.fields.dup_count = '0;
         inj.raise.syn = state_in == TCP_SYN_SENT && !inj_una_eq_nxt;
-        inj.raise.fin = fin_unacked(inj_cur.state, inj_fin_sent);
       end
       INJ_PROBE: inj.raise.probe = is_data_state(state_in) && inj_probe_ok_i;
       default:   ;

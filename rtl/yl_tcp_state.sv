@@ -38,6 +38,7 @@ module yl_tcp_state
     input  logic         [NumSessions-1:0] spec_busy_i,
     input  logic         [NumSessions-1:0] ing_open_i,
     input  logic         [NumSessions-1:0] rtx_busy_i,
+    input  logic         [NumSessions-1:0] back_done_i,
     input  refusal_t                       wnd_refusal_i,
     output sess_status_t                   status_o      [NumSessions],
     output logic         [NumSessions-1:0] data_req_o,
@@ -72,6 +73,7 @@ module yl_tcp_state
   logic        [NumSessions-1:0] ack_sent_valid_d;
   ctl_flags_t                    done_q           [NumSessions];
   ctl_flags_t                    done_d           [NumSessions];
+  ctl_flags_t                    fin_again        [NumSessions];
 
   // Commit port field
   seq_t                          tail_q           [NumSessions];
@@ -487,26 +489,37 @@ module yl_tcp_state
         end
       end
 
+      // Resend the FIN after a go-back that reached its end
+      fin_again[s] = '0;
+      fin_again[s].fin = back_done_i[s] && fin_unacked(fields_q[s].state, fin_sent_q[s]);
+
       // Requests raised by the event win over a note of the same edge
       req_d[s] = req_q[s];
       if (open_hit[s]) begin
         req_d[s]     = '0;
         req_d[s].syn = 1'b1;
-      end else if (exec_here) begin
-        if (exec_result.raise.rst) req_d[s].rst = !done_d[s].rst;
-        if (exec_result.raise.syn) req_d[s].syn = !done_d[s].syn;
-        if (exec_result.raise.fin) req_d[s].fin = !done_d[s].fin;
-        if (exec_result.raise.probe) req_d[s].probe = !done_d[s].probe;
-        if (exec_result.raise.ack) req_d[s].ack = !done_d[s].ack;
-        if (exec_result.lower.rst) req_d[s].rst = done_d[s].rst;
-        if (exec_result.lower.fin) req_d[s].fin = done_d[s].fin;
+      end else begin
+        if (fin_again[s].fin) req_d[s].fin = !done_d[s].fin;
+        if (exec_here) begin
+          if (exec_result.raise.rst) req_d[s].rst = !done_d[s].rst;
+          if (exec_result.raise.syn) req_d[s].syn = !done_d[s].syn;
+          if (exec_result.raise.probe) req_d[s].probe = !done_d[s].probe;
+          if (exec_result.raise.ack) req_d[s].ack = !done_d[s].ack;
+          if (exec_result.lower.rst) req_d[s].rst = done_d[s].rst;
+          if (exec_result.lower.fin) req_d[s].fin = done_d[s].fin;
+        end
+        // Withdraw a probe once a segment or the FIN is out
+        if (snd_nxt_q[s] != fields_q[s].snd_una) req_d[s].probe = done_d[s].probe;
       end
 
       // Requests raised since the take of a frame of their kind
       again_d[s] = again_q[s];
       if (take_hit[s]) again_d[s] = again_d[s] & ~take_flags;
       if (open_hit[s]) again_d[s] = '0;
-      else if (exec_here) again_d[s] = (again_d[s] | exec_result.raise) & ~exec_result.lower;
+      else begin
+        again_d[s] = again_d[s] | fin_again[s];
+        if (exec_here) again_d[s] = (again_d[s] | exec_result.raise) & ~exec_result.lower;
+      end
 
       // Commit port
       tail_d[s] = tail_q[s];
@@ -823,7 +836,8 @@ module yl_tcp_state
         (fin_unacked(fields_q[s].state, fin_sent_q[s]) && req_q[s].fin != done_q[s].fin &&
          !rtx_busy_i[s]);
     // The FIN's note ends probing before its injection moves the state
-    assign probe_owed = data_state && req_q[s].probe != done_q[s].probe;
+    assign probe_owed = data_state && snd_nxt_q[s] == fields_q[s].snd_una &&
+        req_q[s].probe != done_q[s].probe;
     assign ack_owed = is_synchronized(
         fields_q[s].state
     ) && (!ack_sent_valid_q[s] || ack_sent_q[s] != fields_q[s].rcv_nxt ||

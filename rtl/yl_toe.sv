@@ -160,6 +160,7 @@ module yl_toe
   logic         rtx_withdrawn;
   session_t     rtx_withdrawn_session;
   logic [NumSessions-1:0] rtx_busy;
+  logic [NumSessions-1:0] back_done;
   tmr_evt_t     tmr_evt;
   evt_t         rtx_evt;
 
@@ -287,6 +288,7 @@ module yl_toe
     .spec_busy_i   (spec_busy),
     .ing_open_i    (ing_open),
     .rtx_busy_i    (rtx_busy),
+    .back_done_i   (back_done),
     .wnd_refusal_i (wnd_refusal),
     .status_o      (status),
     .data_req_o    (data_req),
@@ -335,6 +337,7 @@ module yl_toe
     .rtx_withdrawn_i     (rtx_withdrawn),
     .rtx_withdrawn_session_i(rtx_withdrawn_session),
     .rtx_busy_o          (rtx_busy),
+    .back_done_o         (back_done),
     .tmr_evt_o           (tmr_evt),
     .evt_o               (rtx_evt)
   );

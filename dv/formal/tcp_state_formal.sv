@@ -26,6 +26,7 @@ module tcp_state_formal
     input logic        [       1:0] spec_busy_i,
     input logic        [       1:0] ing_open_i,
     input logic        [       1:0] rtx_busy_i,
+    input logic        [       1:0] back_done_i,
     input refusal_t                 wnd_refusal_i
 );
 
@@ -82,6 +83,7 @@ module tcp_state_formal
       .spec_busy_i   (spec_busy_i),
       .ing_open_i    (ing_open_i),
       .rtx_busy_i    (rtx_busy_i),
+      .back_done_i   (back_done_i),
       .wnd_refusal_i (wnd_refusal_i),
       .status_o      (status),
       .data_req_o    (data_req),

@@ -45,6 +45,7 @@ module tb_rtx;
       .rtx_withdrawn_i        (vif.rtx_withdrawn),
       .rtx_withdrawn_session_i(vif.rtx_withdrawn_session),
       .rtx_busy_o             (vif.rtx_busy),
+      .back_done_o            (vif.back_done),
       .tmr_evt_o              (vif.tmr_evt),
       .evt_o                  (vif.evt)
   );

@@ -35,6 +35,7 @@ interface tb_rtx_if (
   logic                            rtx_withdrawn;
   session_t                        rtx_withdrawn_session;
   logic         [NUM_SESSIONS-1:0] rtx_busy;
+  logic         [NUM_SESSIONS-1:0] back_done;
   tmr_evt_t                        tmr_evt;
   evt_t                            evt;
 

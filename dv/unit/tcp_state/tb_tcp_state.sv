@@ -26,6 +26,7 @@ interface tcp_state_if;
   logic         [NS-1:0] spec_busy;
   logic         [NS-1:0] ing_open;
   logic         [NS-1:0] rtx_busy;
+  logic         [NS-1:0] back_done;
   refusal_t              wnd_refusal;
   sess_status_t          status       [NS];
   logic         [NS-1:0] data_req;
@@ -113,6 +114,7 @@ module tb_tcp_state;
       .spec_busy_i   (ifc.spec_busy),
       .ing_open_i    (ifc.ing_open),
       .rtx_busy_i    (ifc.rtx_busy),
+      .back_done_i   (ifc.back_done),
       .wnd_refusal_i (ifc.wnd_refusal),
       .status_o      (ifc.status),
       .data_req_o    (ifc.data_req),
@@ -995,6 +997,7 @@ module tb_tcp_state;
       vif.spec_busy    = cur_spec_busy;
       vif.ing_open     = cur_ing_open;
       vif.rtx_busy     = '0;
+      vif.back_done    = '0;
       #1;
     endtask
 
