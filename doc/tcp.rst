@@ -566,9 +566,12 @@ skipped, or withdrawn while its resend waits to start, unless the resend
 starts within two cycles of the ACK's update of ``snd_una`` (see :doc:`tx`,
 Recheck). If no resend of the go-back has been granted by then, the go-back
 ends there, because that ACK restarted the timer, and the next expiry resends
-whatever is still outstanding. A go-back still waiting behind the walk of
-another session is not ended by an ACK that covers what it had outstanding. It
-starts later and resends whatever is outstanding then. Once ``snd_una`` =
+whatever is still outstanding. The FIN is resent only by a go-back that
+reaches its last segment, once that segment has been handed to the scheduler
+or found acknowledged and no retransmission of the session is in progress, so
+a go-back that an ACK ends early resends no FIN. A go-back still waiting
+behind the walk of another session is not ended by an ACK that covers what it
+had outstanding. It starts later and resends whatever is outstanding then. Once ``snd_una`` =
 ``snd_nxt``, a running go-back ends within 3 cycles per remaining record, and
 the retransmission is no longer in progress when the last granted resend has
 passed its commit point. Retransmissions carry the current ``rcv_nxt``, are
@@ -592,7 +595,8 @@ since ``snd_wnd`` last changed. A peer that answers the probe with the same
 window leaves the refusal standing, and probing goes on until the window
 changes or you abort the session. A probe request that has
 passed this check is sent even if a window update arrives before its frame
-starts, because the peer answers a probe with its current window anyway.
+starts, because the peer answers a probe with its current window anyway. It
+is withdrawn if a segment or the FIN of the session is sent first.
 
 The TIME_WAIT timer is set to the ``TIME_WAIT`` register value on entry to
 TIME_WAIT and when a repeated FIN arrives there. Its expiry moves the session
