@@ -16,6 +16,7 @@ task automatic run_rtx_test(string name, output bit found);
     "session_window_scale":          session_window_scale();
     "retry_limit_committed_waiting": retry_limit_committed_waiting();
     "retry_limit_on_wire":           retry_limit_on_wire();
+    "no_probe_after_fin":            no_probe_after_fin();
     default: found = 0;
   endcase
 endtask
@@ -1847,6 +1848,330 @@ task automatic retry_limit_on_wire();
     phase($sformatf("retry limit with the frame on the wire, /S/ %0d cycles from the expiry tick", offsets[i]));
     dr7_wire_round(s, ticks, offsets[i]);
   end
+  check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// Window probe after the FIN
+
+// Peer window of the probing session, the template its ARM is refused for, the order of the other
+// session that keeps the port busy, and the peer's in-order segment
+localparam int FIN_PROBE_WINDOW = 128;
+localparam int FIN_PROBE_TEMPLATE = 200;
+localparam int FIN_PROBE_ORDER = 1460;
+localparam int FIN_PROBE_DATA = 600;
+
+// At RTO_MAX 2 the probe period is shorter than the time from the decision of a full-size frame to the
+// FIN behind it, so an expiry always falls in between and leaves a probe owed at the FIN. A shorter order
+// lets the probe ahead of its frame leave first, and the next expiry can then come after the FIN with no
+// probe owed.
+localparam int FIN_PROBE_SHORT_ORDER = 1000;
+
+// A probe expiry on tick n reaches the session state in n + 2 and is applied in n + 4 at the earliest,
+// or after the event of a header of its session that waits by then. The FIN's note comes with its
+// tx_end, 7 cycles after its /S/, and is applied in the next cycle. The header of the peer's segment is
+// passed on 72 cycles before the segment's last FCS byte, and its event 4 cycles after that byte.
+// The expiry that matters is the first one after the last probe sent ahead of the FIN. A probe it
+// raised before the CLOSE and that has not started is withdrawn once the FIN takes the control kind,
+// so it is still owed at the FIN's note. A trial reaches the case when, with FIN_PROBE_MARGIN cycles
+// to spare at each step, that expiry is applied before the header, and the header waits at the note.
+localparam int FIN_PROBE_APPLIED = 4;
+localparam int FIN_PROBE_NOTE = 8;
+localparam int FIN_PROBE_HEADER = 72;
+localparam int FIN_PROBE_EVENT = 4;
+localparam int FIN_PROBE_MARGIN = 4;
+
+// Trials of the sweep that must reach the case, and that must have no probe owed before an expiry
+// after the FIN
+localparam int FIN_PROBE_MIN_REACHED = 40;
+localparam int FIN_PROBE_MIN_AFTER = 16;
+
+// One trial on session s, ESTABLISHED with nothing outstanding. An ARM refused for the window starts the
+// probes, which the peer answers with the same window. The order of length bytes of session other is
+// queued so that its frame starts order_delay cycles later and is on the wire at a probe expiry tick,
+// and s closes once that frame has started, so that its FIN waits behind it. fin_delay is the estimate
+// of the FIN's /S/ from the /S/ of the long frame. The expiry tick is aimed at lead cycles from the
+// FIN's /S/, and the peer's segment ends offset cycles from it. No probe of s may start after its FIN.
+// The delays measured are returned, with the aimed tick, the expiry that matters and the segment's end
+// counted from the FIN, reached set when the trial reached the case, and after_close when that expiry
+// also came after the CLOSE.
+task automatic fin_probe_trial(toe_session s, toe_session other, int unsigned length, int lead, int offset,
+                               int latency, int order_delay, int fin_delay, output int measured_order,
+                               output int measured_fin, output int aimed_lead, output int pending_lead,
+                               output int achieved_offset, output bit reached, output bit after_close,
+                               output int late_probes);
+  yl_strat_request arm;
+  yl_rx_item       item;
+  yl_frame         f;
+  longint          probes[$];
+  longint          period;
+  longint          expiry;
+  longint          queued;
+  longint          long_start;
+  longint          closed;
+  longint          handed;
+  longint          fin_start;
+  longint          c;
+  longint          from;
+  longint          last_early;
+  longint          pending;
+  bit [31:0]       probe_seq;
+  bit [31:0]       fin_seq;
+  string           key;
+  string           tag;
+  string           seen;
+  int              mark;
+  int              scan;
+  int              fin;
+  int              early;
+
+  measured_order  = -1;
+  measured_fin    = -1;
+  aimed_lead      = 0;
+  pending_lead    = 0;
+  achieved_offset = 0;
+  reached         = 0;
+  after_close     = 0;
+  late_probes     = 0;
+  key       = session_key(s);
+  probe_seq = s.snd_una - 1;
+  fin_seq   = s.commit_tail;
+  mark      = wire_frames.size();
+  if (s.snd_una != s.snd_nxt || s.commit_tail != s.snd_nxt) begin
+    send_fail($sformatf("session %0d has data outstanding or unsent before the trial", s.index));
+    return;
+  end
+
+  // Refuse an ARM for the window and take two probes
+  spec_arm(s, 0, arm);
+  if (arm.accepted || arm.reason != REFUSE_WINDOW) begin
+    send_fail($sformatf("session %0d: ARM of a %0d-byte template at a %0d-byte window %0s, expected REFUSE_WINDOW",
+                        s.index, FIN_PROBE_TEMPLATE, FIN_PROBE_WINDOW,
+                        arm.accepted ? "accepted" : refuse_name(arm.reason)));
+    return;
+  end
+  scan = mark;
+  while (probes.size() < 2) begin
+    int index;
+    next_wire_frame(s, scan, (env.globals.rto_max + 2) * TICK_CYCLES, index);
+    if (index < 0) begin
+      send_fail($sformatf("session %0d: %0d window probes after the ARM refusal", s.index, probes.size()));
+      return;
+    end
+    scan = index + 1;
+    if (probe_frame(s, wire_frames[index])) probes.push_back(wire_starts[index]);
+  end
+  period = tick_at_or_before(probes[1]) - tick_at_or_before(probes[0]);
+  if (period != env.globals.rto_max * TICK_CYCLES) begin
+    send_fail($sformatf("session %0d: probes at cycles %0d and %0d are %0d cycles of ticks apart, RTO_MAX %0d",
+                        s.index, probes[0], probes[1], period, env.globals.rto_max));
+    return;
+  end
+
+  // Aim a probe expiry tick at lead cycles from the FIN and queue the long order
+  expiry = tick_at_or_before(probes[1]) + period;
+  while (expiry - lead - fin_delay - order_delay < now_cycle() + 2) expiry += period;
+  wait_until(expiry - lead - fin_delay - order_delay);
+  queued = now_cycle();
+  env.queue_order(other.index, length);
+  send_next_long_start(3000, long_start);
+  if (long_start < 0) begin
+    send_fail($sformatf("session %0d: no frame of session %0d's order", s.index, other.index));
+    return;
+  end
+  measured_order = int'(long_start - queued);
+
+  // Close behind the long frame, and send the peer's segment
+  env.close_session(s);
+  closed = now_cycle();
+  do spec_edge(handed); while (handed < long_start + fin_delay + offset - latency);
+  item = hold_peer_data(s, FIN_PROBE_DATA);
+
+  // Wait for the FIN
+  fin  = -1;
+  from = now_cycle();
+  while (fin < 0 && now_cycle() - from < 3000) begin
+    for (int i = mark; i < wire_frames.size() && fin < 0; i++)
+      if (wire_keys[i] == key && wire_frames[i].flags[0]) fin = i;
+    if (fin < 0) @(posedge env.misc.clk);
+  end
+  rtx_wait_fcs(item);
+  c = item.fcs_cycle;
+  if (fin < 0) begin
+    send_fail($sformatf("session %0d: no FIN within 3000 cycles of the CLOSE", s.index));
+    return;
+  end
+  f = wire_frames[fin];
+  fin_start       = wire_starts[fin];
+  measured_fin    = int'(fin_start - long_start);
+  aimed_lead      = int'(expiry - fin_start);
+  achieved_offset = int'(c - fin_start);
+  tag = $sformatf("session %0d, aimed expiry tick FIN %s %0d, peer segment ends FIN %s %0d (FIN /S/ %0d)", s.index,
+                  (aimed_lead < 0) ? "-" : "+", (aimed_lead < 0) ? -aimed_lead : aimed_lead,
+                  (achieved_offset < 0) ? "-" : "+", (achieved_offset < 0) ? -achieved_offset : achieved_offset,
+                  fin_start);
+  if (f.flags != (TCP_FIN | TCP_ACK) || f.seq != fin_seq || f.payload.size() != 0)
+    send_fail($sformatf("%s: %s as the FIN, expected FIN and ACK at the commit tail %08x", tag, f.describe(),
+                        fin_seq));
+
+  // Let the session close, then walk its frames since the ARM
+  env.wait_quiet();
+  early      = 0;
+  last_early = probes[1];
+  seen       = "";
+  for (int i = mark; i < wire_frames.size(); i++) begin
+    yl_frame g;
+    if (wire_keys[i] != key) continue;
+    g = wire_frames[i];
+    if (g.flags != TCP_ACK || g.payload.size() != 0 || g.seq != probe_seq) continue;
+    seen = {seen, $sformatf(" %0d", wire_starts[i])};
+    if (wire_starts[i] > fin_start) begin
+      late_probes++;
+      send_fail($sformatf("%s: window probe %s with /S/ in cycle %0d, %0d cycles after the FIN", tag, g.describe(),
+                          wire_starts[i], wire_starts[i] - fin_start));
+    end else begin
+      early++;
+      last_early = wire_starts[i];
+      if ((expiry - tick_at_or_before(wire_starts[i])) % period != 0)
+        send_fail($sformatf("%s: window probe with /S/ in cycle %0d follows no expiry tick of the period from %0d",
+                            tag, wire_starts[i], expiry));
+    end
+  end
+
+  // Place the trial against the case
+  pending      = tick_at_or_before(last_early) + period;
+  pending_lead = int'(pending - fin_start);
+  reached      = pending + FIN_PROBE_APPLIED + FIN_PROBE_MARGIN <= c - FIN_PROBE_HEADER &&
+                 c - FIN_PROBE_HEADER + FIN_PROBE_MARGIN <= fin_start + FIN_PROBE_NOTE &&
+                 fin_start + FIN_PROBE_NOTE + FIN_PROBE_MARGIN <= c + FIN_PROBE_EVENT;
+  after_close  = reached && closed + FIN_PROBE_MARGIN <= pending;
+  env.note($sformatf("  %s: CLOSE answered in %0d, first expiry after the last probe in %0d (FIN %s %0d), %0d probes before the FIN, %0d after it%s, %s",
+                     tag, closed, pending, (pending_lead < 0) ? "-" : "+",
+                     (pending_lead < 0) ? -pending_lead : pending_lead, early, late_probes,
+                     (seen == "") ? string'("") : {" (/S/", seen, ")"},
+                     !reached ? string'("case not reached") :
+                     after_close ? string'("case reached, expiry after the CLOSE") : string'("case reached")));
+endtask
+
+task automatic no_probe_after_fin();
+  int unsigned picked[$];
+  toe_session  s;
+  toe_session  other;
+  yl_rx_item   item;
+  longint      handed;
+  int          latency;
+  int          length;
+  int          order_delay;
+  int          fin_delay;
+  int          measured_order;
+  int          measured_fin;
+  int          aimed_lead;
+  int          pending_lead;
+  int          achieved_offset;
+  int          late_probes;
+  bit          reached;
+  bit          after_close;
+  int          trials;
+  int          reached_count;
+  int          after_close_count;
+  int          failing;
+  int          reached_failing;
+  int          aimed_after;
+  int          pending_after;
+  int          before_fin;
+  int          row_lengths[11] = '{FIN_PROBE_ORDER, FIN_PROBE_ORDER, FIN_PROBE_ORDER, FIN_PROBE_ORDER, FIN_PROBE_ORDER,
+                                   FIN_PROBE_ORDER, FIN_PROBE_ORDER, FIN_PROBE_ORDER, FIN_PROBE_SHORT_ORDER,
+                                   FIN_PROBE_SHORT_ORDER, FIN_PROBE_SHORT_ORDER};
+  int          row_leads[11] = '{-150, -110, -70, -40, -20, -8, 4, 24, -60, 12, 40};
+  int          offsets[16] = '{-24, -8, 0, 6, 10, 14, 20, 28, 36, 44, 52, 60, 68, 74, 80, 90};
+  string       failed_at;
+
+  rtx_start_monitors();
+  env.throttle_rx           = 0;
+  env.payload.ready_percent = 100;
+  env.orders.gap_percent    = 0;
+  rtx_timers(2, 2, 4);
+  env.globals.time_wait = 2;
+  env.write_reg(REG_TIME_WAIT, 2);
+  picked = '{0, 1};
+  s      = env.sessions[0];
+  other  = env.sessions[1];
+  s.peer_window = FIN_PROBE_WINDOW;
+  phase($sformatf("open sessions %0d and %0d, session %0d's peer offers a %0d-byte window", s.index, other.index,
+                  s.index, FIN_PROBE_WINDOW));
+  send_open(picked);
+  env.write_template(spec_template(0, FIN_PROBE_TEMPLATE, 1));
+
+  phase("calibrate the receive driver for the peer's segment");
+  spec_edge(handed);
+  item = hold_peer_data(s, FIN_PROBE_DATA);
+  hold_rx_latency(item, handed, latency);
+  env.wait_quiet();
+
+  // Sweep the expiry tick and the end of the peer's segment around the FIN
+  trials            = 0;
+  reached_count     = 0;
+  after_close_count = 0;
+  failing           = 0;
+  reached_failing   = 0;
+  aimed_after       = 0;
+  pending_after     = 0;
+  before_fin        = 0;
+  failed_at         = "";
+  length            = 0;
+  foreach (row_leads[i]) begin
+
+    // Measure where the long frame and the FIN start, with the segment ending ahead of the FIN
+    if (row_lengths[i] != length) begin
+      length = row_lengths[i];
+      phase($sformatf("calibration trial with a %0d-byte order", length));
+      if (trials != 0) spec_reopen(s);
+      order_delay = length / 8 + 20;
+      fin_delay   = (length + 70) / 8;
+      fin_probe_trial(s, other, length, -90, -40, latency, order_delay, fin_delay, measured_order, measured_fin,
+                      aimed_lead, pending_lead, achieved_offset, reached, after_close, late_probes);
+      if (measured_order < 0 || measured_fin < 0) return;
+      order_delay = measured_order;
+      fin_delay   = measured_fin;
+      env.note($sformatf("  the frame of the %0d-byte order starts %0d cycles after the order is queued, and the FIN %0d cycles after it",
+                         length, order_delay, fin_delay));
+    end
+
+    foreach (offsets[j]) begin
+      spec_reopen(s);
+      trials++;
+      phase($sformatf("trial %0d of %0d: %0d-byte order, expiry tick aimed %0d cycles and end of the peer's segment %0d cycles from the FIN",
+                      trials, $size(row_leads) * $size(offsets), length, row_leads[i], offsets[j]));
+      fin_probe_trial(s, other, length, row_leads[i], offsets[j], latency, order_delay, fin_delay, measured_order,
+                      measured_fin, aimed_lead, pending_lead, achieved_offset, reached, after_close, late_probes);
+      if (measured_fin < 0) continue;
+      if (reached) reached_count++;
+      if (after_close) after_close_count++;
+      if (aimed_lead > 0) aimed_after++;
+      if (pending_lead > 0) pending_after++;
+      if (achieved_offset < 0) before_fin++;
+      if (late_probes != 0) begin
+        failing++;
+        if (reached) reached_failing++;
+        failed_at = {failed_at, $sformatf(" (%0d, %0d, %0d)", length, pending_lead, achieved_offset)};
+      end
+    end
+  end
+
+  // Report the sweep, which must reach the case often enough and have expiries after the FIN
+  env.note($sformatf("%0d trials, %0d with the aimed expiry tick after the FIN's /S/, %0d with the expiry that matters after it (at least %0d required), %0d with the peer's segment ending before it",
+                     trials, aimed_after, pending_after, FIN_PROBE_MIN_AFTER, before_fin));
+  env.note($sformatf("%0d trials reached the case (expiry applied before the FIN's note, note held back by the peer's segment), at least %0d required, %0d of them with the expiry after the CLOSE",
+                     reached_count, FIN_PROBE_MIN_REACHED, after_close_count));
+  env.note($sformatf("%0d trials sent a window probe after the FIN, %0d of them reached the case%s", failing,
+                     reached_failing, (failed_at == "") ? string'("") :
+                     {"; (order bytes, expiry that matters, segment end) from the FIN:", failed_at}));
+  if (reached_count < FIN_PROBE_MIN_REACHED)
+    send_fail($sformatf("only %0d trials reached the case, at least %0d required", reached_count,
+                        FIN_PROBE_MIN_REACHED));
+  if (pending_after < FIN_PROBE_MIN_AFTER)
+    send_fail($sformatf("only %0d trials had the expiry that matters after the FIN, at least %0d required",
+                        pending_after, FIN_PROBE_MIN_AFTER));
   check_registers(picked);
   env.close_counters(counters);
 endtask
