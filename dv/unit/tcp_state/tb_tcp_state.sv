@@ -2656,6 +2656,8 @@ module tb_tcp_state;
       model              = new();
       env                = new(model, sessions);
       cycle_count        = 0;
+      hdr_pending        = 0;
+      hdr_cycle          = 0;
 
       vif.cfg            = '0;
       vif.cfg.rcv_wnd    = 16'd8000;
