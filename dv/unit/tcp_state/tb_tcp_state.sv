@@ -61,6 +61,7 @@ module tb_tcp_state;
     tx_take_t  take;
     tmr_evt_t  tmr;
     refusal_t  refusal;
+    logic [NS-1:0] back_done;
   } cycle_in_t;
 
   // Expected output with the last cycle it may appear in
@@ -219,6 +220,13 @@ module tb_tcp_state;
     int           count_note_before;
     int           count_wait_restart;
     int           count_kept;
+    int           count_fin_held;
+    int           count_probe_at_fin;
+    int           count_probe_at_data;
+    int           count_back_done;
+    int           count_fin_again;
+    int           count_beside_fin_ack;
+    int           count_beside_fin_note;
 
     function new();
       for (int i = 0; i < NS; i++) sess[i] = new();
@@ -497,8 +505,6 @@ module tb_tcp_state;
         TMR_RTO: begin
           sess[s].dup = 0;
           if (st == TCP_SYN_SENT && sess[s].nxt != sess[s].una) owe(s, 1);
-          if (sess[s].fin_sent && (st == TCP_FIN_WAIT_1 || st == TCP_CLOSING || st == TCP_LAST_ACK))
-            owe(s, 2);
         end
         default: begin
           // Probe only while nothing is outstanding and the window holds data back
@@ -510,6 +516,15 @@ module tb_tcp_state;
             owe(s, 3);
         end
       endcase
+    endfunction
+
+    // A go-back that passed its last record resends the FIN, as of the FIN sent before this cycle
+    function void go_back_done(int s);
+      count_back_done++;
+      if (fin_unacked(s)) begin
+        owe(s, 2);
+        count_fin_again++;
+      end
     endfunction
 
     // The event that changes snd_wnd is applied in cycle at
@@ -566,13 +581,19 @@ module tb_tcp_state;
         m.fin_before = m.fin_sent;
         m.note_cycle = now;
       end
-      if (n.cls == CLS_DATA || n.cls == CLS_SPEC) m.nxt = n.seq + seq_t'(n.len);
+      if (n.cls == CLS_DATA || n.cls == CLS_SPEC) begin
+        if (m.owe_probe) count_probe_at_data++;
+        m.nxt = n.seq + seq_t'(n.len);
+      end
 
       // Only the first SYN and the first FIN take a sequence number
       if (n.cls == CLS_CTRL && n.kind == CTL_SYN && !m.syn_sent) m.nxt = n.seq + 1;
       if (n.cls == CLS_CTRL && n.kind == CTL_FIN && !m.fin_sent) m.nxt = n.seq + 1;
       if (n.cls == CLS_CTRL && n.kind == CTL_SYN) m.syn_sent = 1;
-      if (n.cls == CLS_CTRL && n.kind == CTL_FIN) m.fin_sent = 1;
+      if (n.cls == CLS_CTRL && n.kind == CTL_FIN) begin
+        if (m.owe_probe) count_probe_at_fin++;
+        m.fin_sent = 1;
+      end
       if (!(n.cls == CLS_CTRL &&
             (n.kind == CTL_SYN || n.kind == CTL_RST || n.kind == CTL_RST_ANSWER))) begin
         if (!m.ack_sent_valid || seq_before(m.ack_sent, n.ack)) begin
@@ -591,6 +612,9 @@ module tb_tcp_state;
           default:   if (!m.again[4]) m.owe_ack = 0;
         endcase
       end
+
+      // Withdraw a probe once anything is outstanding
+      if (m.nxt != m.una) m.owe_probe = 0;
     endfunction
 
     // A take starts a new count of raises, with a raise of its own cycle counted after it
@@ -611,7 +635,9 @@ module tb_tcp_state;
           !room[31] && room >= seq_t'(len);
     endfunction
 
-    function logic control_request(int s, logic busy, logic open_packet, output ctl_kind_e kind);
+    // A FIN resend waits while a retransmission of the session is pending or under way
+    function logic control_request(int s, logic busy, logic open_packet, logic rtx_busy,
+                                   output ctl_kind_e kind);
       sess_model m;
       logic      sync;
       logic      fin_now;
@@ -622,8 +648,9 @@ module tb_tcp_state;
       kind = CTL_ACK;
       if (m.owe_rst) kind = CTL_RST;
       else if (m.state == TCP_SYN_SENT && m.owe_syn) kind = CTL_SYN;
-      else if (fin_now || (fin_unacked(s) && m.owe_fin)) kind = CTL_FIN;
-      else if ((current(s) == TCP_ESTABLISHED || current(s) == TCP_CLOSE_WAIT) && m.owe_probe)
+      else if (fin_now || (fin_unacked(s) && m.owe_fin && !rtx_busy)) kind = CTL_FIN;
+      else if ((current(s) == TCP_ESTABLISHED || current(s) == TCP_CLOSE_WAIT) && m.owe_probe &&
+               m.una == m.nxt)
         kind = CTL_PROBE;
       else if (sync && (!m.ack_sent_valid || m.ack_sent != m.rcv || m.owe_ack)) kind = CTL_ACK;
       else return 0;
@@ -665,6 +692,8 @@ module tb_tcp_state;
     int              count_wait_dropped;
     int              now;
     int              mask_until    [NS];
+    int              rtx_busy_until[NS];
+    int              back_done_at  [NS];
 
     function new(tcp_model model, int num_sessions);
       this.model        = model;
@@ -678,6 +707,8 @@ module tb_tcp_state;
         flight[s]       = '{valid: 0, due: 0, note: '0};
         settle_until[s] = 0;
         mask_until[s]   = 0;
+        rtx_busy_until[s] = -1;
+        back_done_at[s] = -1;
         packet_end[s]   = -1;
         spec_end[s]     = -1;
         packet_drop[s]  = 0;
@@ -722,6 +753,7 @@ module tb_tcp_state;
     len_t                cur_unsent_len   [NS];
     logic       [NS-1:0] cur_spec_busy;
     logic       [NS-1:0] cur_ing_open;
+    logic       [NS-1:0] cur_rtx_busy;
 
     function void refresh_unsent();
       for (int s = 0; s < NS; s++) begin
@@ -788,8 +820,22 @@ module tb_tcp_state;
                model.ackq[s][0].advanced,
                model.ackq[s][0].dup3
                ));
+        check_requests(s);
         if (env.settled(s)) check_session(s);
       end
+    endfunction
+
+    // Checked in every cycle, also while the session is not compared in full
+    function void check_requests(int s);
+      if (!vif.ctl_req[s]) return;
+      if (vif.ctl_kind[s] == CTL_PROBE && vif.status[s].snd_nxt != vif.status[s].snd_una)
+        fail($sformatf("session %0d probe requested with snd_nxt %h beyond snd_una %h", s,
+                       vif.status[s].snd_nxt, vif.status[s].snd_una));
+      if (!model.sess[s].fin_sent) return;
+      if (vif.ctl_kind[s] == CTL_PROBE)
+        fail($sformatf("session %0d probe requested after its FIN was sent", s));
+      if (vif.ctl_kind[s] == CTL_FIN && vif.rtx_busy[s])
+        fail($sformatf("session %0d FIN resend requested while rtx_busy is set", s));
     endfunction
 
     function void check_session(int s);
@@ -804,7 +850,7 @@ module tb_tcp_state;
              "%s state %s, expected %s", where, vif.status[s].state.name(), model.current(s).name()
              ));
       if (m.state == TCP_CLOSED) begin
-        req = model.control_request(s, vif.spec_busy[s], vif.ing_open[s], kind);
+        req = model.control_request(s, vif.spec_busy[s], vif.ing_open[s], vif.rtx_busy[s], kind);
         if (vif.ctl_req[s] !== req) fail($sformatf("%s closed ctl_req %0b", where, vif.ctl_req[s]));
         if (vif.data_req[s]) fail($sformatf("%s data_req while closed", where));
         return;
@@ -830,9 +876,11 @@ module tb_tcp_state;
       req = model.data_request(s, vif.unsent_valid[s], vif.unsent_len[s]);
       if (vif.data_req[s] !== req)
         fail($sformatf("%s data_req %0b, expected %0b", where, vif.data_req[s], req));
-      req = model.control_request(s, vif.spec_busy[s], vif.ing_open[s], kind);
+      req = model.control_request(s, vif.spec_busy[s], vif.ing_open[s], vif.rtx_busy[s], kind);
+      if (vif.rtx_busy[s] && model.fin_unacked(s) && m.owe_fin) model.count_fin_held++;
       if (vif.ctl_req[s] !== req)
-        fail($sformatf("%s ctl_req %0b, expected %0b", where, vif.ctl_req[s], req));
+        fail($sformatf("%s ctl_req %0b (%s), expected %0b (%s)", where, vif.ctl_req[s],
+                       vif.ctl_kind[s].name(), req, kind.name()));
       if (req && vif.ctl_kind[s] != kind)
         fail($sformatf("%s ctl_kind %s, expected %s", where, vif.ctl_kind[s].name(), kind.name()));
     endfunction
@@ -871,6 +919,8 @@ module tb_tcp_state;
       if (in.cmd.valid) $display("%0d cmd s%0d %s", cycle_count, in.cmd.session, in.cmd.op.name());
       if (in.tmr.valid)
         $display("%0d tmr s%0d %s", cycle_count, in.tmr.session, in.tmr.kind.name());
+      if (in.refusal.valid) $display("%0d refusal s%0d", cycle_count, in.refusal.session);
+      if (in.back_done != '0) $display("%0d back_done %h", cycle_count, in.back_done);
       if (in.ord_commit.valid)
         $display(
             "%0d commit s%0d seq %h len %0d",
@@ -891,13 +941,15 @@ module tb_tcp_state;
 
     // Apply one cycle of inputs to the reference and drive them
     function void apply(ref cycle_in_t in);
-      int now = cycle_count;
+      int   now = cycle_count;
+      logic fin_was_unacked = 0;
       for (int s = 0; s < NS; s++) begin
         model.sess[s].raised      = model.sess[s].raised_next;
         model.sess[s].raised_next = '0;
       end
 
       if (verbose) trace(in);
+      if (in.rx_valid) fin_was_unacked = model.fin_unacked(int'(in.rx.session));
       if (in.rx_valid) begin
         int   s = int'(in.rx.session);
         logic fresh;
@@ -918,6 +970,18 @@ module tb_tcp_state;
         model.rx(in.rx, vif.cfg.rcv_wnd, vif.cfg.rcv_wscale, now, fresh);
         if (!fresh) model.sess[s].raised_next = model.sess[s].raised;
       end
+      // A go-back end reads the state after an event of its cycle and before a note of it
+      for (int s = 0; s < NS; s++) begin
+        if (in.back_done[s]) begin
+          if (in.note.valid && int'(in.note.session) == s && in.note.cls == CLS_CTRL &&
+              in.note.kind == CTL_FIN)
+            model.count_beside_fin_note++;
+          if (in.rx_valid && int'(in.rx.session) == s && fin_was_unacked && !model.fin_unacked(s))
+            model.count_beside_fin_ack++;
+          model.go_back_done(s);
+        end
+      end
+
       if (in.hdr_valid) begin
         if (hdr_pending) fail("second header before its event");
         hdr_pending = 1;
@@ -981,6 +1045,7 @@ module tb_tcp_state;
       vif.tx_take      = in.take;
       vif.tmr_evt      = in.tmr;
       vif.wnd_refusal  = in.refusal;
+      vif.back_done    = in.back_done;
     endfunction
 
     // One clock cycle: check, apply, drive
@@ -996,8 +1061,7 @@ module tb_tcp_state;
       vif.unsent_len   = cur_unsent_len;
       vif.spec_busy    = cur_spec_busy;
       vif.ing_open     = cur_ing_open;
-      vif.rtx_busy     = '0;
-      vif.back_done    = '0;
+      vif.rtx_busy     = cur_rtx_busy;
       #1;
     endtask
 
@@ -1015,6 +1079,7 @@ module tb_tcp_state;
       in.take        = '0;
       in.tmr         = '0;
       in.refusal     = '0;
+      in.back_done   = '0;
       return in;
     endfunction
 
@@ -1101,6 +1166,19 @@ module tb_tcp_state;
       step(in);
     endtask
 
+    task send_back_done(int s);
+      cycle_in_t in = idle_in();
+      in.back_done[s] = 1;
+      step(in);
+    endtask
+
+    // Expire the timer and end the go-back it starts
+    task go_back(int s);
+      send_timer(s, TMR_RTO);
+      idle(env.settle_cycles);
+      send_back_done(s);
+    endtask
+
     function tx_note_t make_note(int s, tx_class_e cls, ctl_kind_e kind, seq_t seq, len_t len,
                                  seq_t ack);
       tx_note_t n;
@@ -1138,11 +1216,12 @@ module tb_tcp_state;
       send_taken_note(n);
     endtask
 
-    // Raise a taken frame's kind again with an expiry before its note, and expect exactly one
-    // more frame of that kind owed
+    // Raise a taken frame's kind again before its note, and expect exactly one more frame of
+    // that kind owed. A FIN is raised by the end of a go-back, other kinds by the expiry.
     task expect_again_after_take(int s, tx_note_t n, tmr_kind_e expiry, string what);
       send_take(n);
-      send_timer(s, expiry);
+      if (n.kind == CTL_FIN) go_back(s);
+      else send_timer(s, expiry);
       idle(env.settle_cycles);
       send_taken_note(n);
       idle(1);
@@ -1453,6 +1532,10 @@ module tb_tcp_state;
                   make_note(s, CLS_CTRL, CTL_ACK, vif.status[s].snd_nxt, '0, vif.status[s].rcv_nxt);
             endcase
           end else ok = 0;
+
+          // Leave most probes waiting, so that a CLOSE or a segment can come in between
+          if (!vif.data_req[s] && vif.ctl_kind[s] == CTL_PROBE && $urandom_range(0, 15) != 0)
+            ok = 0;
           if (ok) begin
             env.flight[s] = '{valid: 1, due: now + $urandom_range(1, 8), note: note};
             in.take = take_of(note);
@@ -1474,10 +1557,11 @@ module tb_tcp_state;
           sess_model m = model.sess[s];
           int r = $urandom_range(0, 999);
           seq_t room = m.una + 32'd4096 - m.tail;
+          logic probe_owed = vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE;
           if (m.state == TCP_CLOSED && cur_spec_busy[s] == 0 && r < 60) begin
             in.cmd = '{valid: 1, op: CMD_OPEN, session: session_t'(s)};
             env.peer_raw_wnd[s] = 16'hffff;
-          end else if (r < 6) begin
+          end else if (r < 6 || (r < 30 && probe_owed)) begin
             in.cmd = '{valid: 1, op: CMD_CLOSE, session: session_t'(s)};
           end else if (r < 8) begin
             in.cmd = '{valid: 1, op: CMD_ABORT, session: session_t'(s)};
@@ -1488,8 +1572,23 @@ module tb_tcp_state;
                 session: session_t'(s)
             };
             if (in.tmr.kind == TMR_RETRY_LIMIT && $urandom_range(0, 3) != 0) in.tmr.kind = TMR_RTO;
-          end else if (r < 200 && m.state == TCP_ESTABLISHED && !m.close_pending && !m.fin_sent &&
-                       room > 1460) begin
+
+            // Start a go-back with most expiries, and end most of them while their last resend is
+            // still on the wire. Others end near the expiry, as one with nothing to resend does.
+            if (in.tmr.kind == TMR_RTO && $urandom_range(0, 3) != 0 &&
+                env.rtx_busy_until[s] < now + 100) begin
+              env.rtx_busy_until[s] = now + $urandom_range(1, 100);
+              if ($urandom_range(0, 4) != 0) begin
+                env.back_done_at[s] = env.rtx_busy_until[s] - $urandom_range(0, 8);
+                if (env.back_done_at[s] <= now) env.back_done_at[s] = now + 1;
+              end
+            end else if (in.tmr.kind == TMR_RTO && $urandom_range(0, 1) == 0) begin
+              env.back_done_at[s] = now + $urandom_range(1, 8);
+            end
+          end else if (r < 40 && vif.wnd_refused[s]) begin
+            in.tmr = '{valid: 1, kind: TMR_PROBE, session: session_t'(s)};
+          end else if ((r < 200 || (r < 500 && probe_owed)) && m.state == TCP_ESTABLISHED &&
+                       !m.close_pending && !m.fin_sent && room > 1460) begin
             env.packet_len[s]  = len_t'($urandom_range(1, 1460));
             env.packet_end[s]  = now + $urandom_range(1, 12);
             env.packet_drop[s] = 0;
@@ -1506,6 +1605,37 @@ module tb_tcp_state;
               cur_spec_busy[s] = 1;
               env.flight[s].valid = 0;
             end
+          end
+        end
+
+        // Raise rtx_busy now and then on its own, as a fast retransmit or a late walk does
+        if ($urandom_range(0, 199) == 0) begin
+          s = $urandom_range(0, n - 1);
+          if (env.rtx_busy_until[s] < now) env.rtx_busy_until[s] = now + $urandom_range(1, 60);
+        end
+        for (int k = 0; k < n; k++) cur_rtx_busy[k] = now < env.rtx_busy_until[k];
+
+        // End go-backs, now and then on their own or beside an event or a FIN note
+        for (int k = 0; k < n; k++) begin
+          if (env.back_done_at[k] == now) begin
+            in.back_done[k] = 1;
+            env.back_done_at[k] = -1;
+          end
+        end
+        if ($urandom_range(0, 149) == 0) in.back_done[$urandom_range(0, n - 1)] = 1;
+        if (in.rx_valid && model.fin_unacked(int'(in.rx.session)) && $urandom_range(0, 3) == 0)
+          in.back_done[in.rx.session] = 1;
+        if (in.note.valid && in.note.cls == CLS_CTRL && in.note.kind == CTL_FIN &&
+            $urandom_range(0, 2) == 0)
+          in.back_done[in.note.session] = 1;
+
+        // Refuse an ARM for the window now and then. The reference applies an expiry at once and
+        // the unit some cycles later, so a refusal waits until its session is settled.
+        if ($urandom_range(0, 63) == 0) begin
+          s = $urandom_range(0, n - 1);
+          if (env.settled(s) && !(in.tmr.valid && int'(in.tmr.session) == s) &&
+              !(in.cmd.valid && int'(in.cmd.session) == s)) begin
+            in.refusal = '{valid: 1, session: session_t'(s)};
           end
         end
 
@@ -1527,6 +1657,7 @@ module tb_tcp_state;
 
     // Let every pending request and frame finish, then compare once more
     task drain();
+      cur_rtx_busy = '0;
       if (env.hdr_valid) begin
         cycle_in_t in = idle_in();
         in.rx_valid   = 1;
@@ -1921,8 +2052,11 @@ module tb_tcp_state;
       step(idle_in());
       model.timer(s, TMR_RTO, cycle_count + env.settle_cycles, 0, '0);
       idle(env.settle_cycles);
-      expect_true(vif.status[s].state == TCP_FIN_WAIT_1 && vif.ctl_req[s] &&
-                  vif.ctl_kind[s] == CTL_FIN, "FIN requested again");
+      expect_true(vif.status[s].state == TCP_FIN_WAIT_1 &&
+                  !(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN), "no FIN resend from the expiry");
+      send_back_done(s);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN requested again");
       serve(s);
       idle(1);
 
@@ -2510,8 +2644,8 @@ module tb_tcp_state;
       idle(env.settle_cycles);
       serve(s);
       idle(env.settle_cycles);
-      send_timer(s, TMR_RTO);
-      idle(env.settle_cycles);
+      go_back(s);
+      idle(1);
       expect_true(
           vif.status[s].state == TCP_FIN_WAIT_1 && vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN,
           "FIN resend owed");
@@ -2540,8 +2674,8 @@ module tb_tcp_state;
       idle(env.settle_cycles);
       serve(s);
       idle(env.settle_cycles);
-      send_timer(s, TMR_RTO);
-      idle(env.settle_cycles);
+      go_back(s);
+      idle(1);
       expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed");
       send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0));
       idle(1);
@@ -2562,8 +2696,8 @@ module tb_tcp_state;
       idle(env.settle_cycles);
       serve(s);
       idle(env.settle_cycles);
-      send_timer(s, TMR_RTO);
-      idle(env.settle_cycles);
+      go_back(s);
+      idle(1);
       n = make_note(s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0, vif.status[s].rcv_nxt);
       send_take(n);
       send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0));
@@ -2587,8 +2721,8 @@ module tb_tcp_state;
       expect_true(vif.status[s].state == TCP_CLOSING, "CLOSING");
       serve(s);
       idle(1);
-      send_timer(s, TMR_RTO);
-      idle(env.settle_cycles);
+      go_back(s);
+      idle(1);
       expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed in CLOSING");
       send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0));
       idle(1);
@@ -2672,6 +2806,7 @@ module tb_tcp_state;
       cur_unsent_valid = '0;
       cur_spec_busy    = '0;
       cur_ing_open     = '0;
+      cur_rtx_busy     = '0;
       vif.cmd          = '0;
       vif.rx_hint      = '0;
       vif.rx_hdr_valid = 0;
@@ -2688,6 +2823,8 @@ module tb_tcp_state;
       vif.unsent_len   = cur_unsent_len;
       vif.spec_busy    = '0;
       vif.ing_open     = '0;
+      vif.rtx_busy     = '0;
+      vif.back_done    = '0;
 
       vif.rst_n        = 0;
       repeat (4) @(posedge vif.clk);
@@ -2745,6 +2882,13 @@ module tb_tcp_state;
                model.count_wait_restart);
       $display("TIME_WAIT expiries dropped beside a repeated FIN %0d", env.count_wait_dropped);
       $display("control notes that left a request raised after their take %0d", model.count_kept);
+      $display("back_done pulses %0d, FIN resends raised by them %0d", model.count_back_done,
+               model.count_fin_again);
+      $display("back_done beside the ACK of the FIN %0d, beside a FIN note %0d",
+               model.count_beside_fin_ack, model.count_beside_fin_note);
+      $display("cycles with a FIN resend held by rtx_busy %0d", model.count_fin_held);
+      $display("probes withdrawn by a FIN note %0d, by a data note %0d", model.count_probe_at_fin,
+               model.count_probe_at_data);
       $display("TEST PASSED");
       $finish;
 
