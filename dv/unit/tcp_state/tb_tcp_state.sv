@@ -2770,6 +2770,360 @@ module tb_tcp_state;
       expect_true(vif.data_req[s], "the whole window of 334 takes the 300 bytes");
     endtask
 
+    // A FIN resend waits for the retransmission of its session
+    task test_fin_resend_held_by_rtx();
+      int       s = 5;
+      tx_note_t n;
+      $display("fin_resend_held_by_rtx: a go-back ending while rtx_busy is high holds the FIN");
+      establish(s, 32'h1500_0000, 16'd8000, 0, 0);
+      commit(s, 300);
+      serve(s);
+      idle(1);
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "first FIN owed");
+      serve(s);
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].state == TCP_FIN_WAIT_1, "FIN_WAIT_1");
+
+      // Expire the timer with its go-back pending, then end the go-back while rtx_busy stays high
+      cur_rtx_busy[s] = 1;
+      go_back(s);
+      for (int i = 0; i < 40; i++) begin
+        idle(1);
+        expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN),
+                    $sformatf("no FIN resend while rtx_busy, %0d cycles after the go-back", i + 1));
+      end
+      cur_rtx_busy[s] = 0;
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend once rtx_busy falls");
+
+      $display("fin_resend_held_by_rtx: rtx_busy rising again takes back the owed resend");
+      cur_rtx_busy[s] = 1;
+      idle(1);
+      expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN), "resend held again");
+      idle(5);
+      expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN), "resend still held");
+      cur_rtx_busy[s] = 0;
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "resend owed again");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "FIN resent once");
+
+      $display("fin_resend_held_by_rtx: a resend raised after the take of another waits as well");
+      send_back_done(s);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed");
+      n = make_note(s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0, vif.status[s].rcv_nxt);
+      send_take(n);
+      cur_rtx_busy[s] = 1;
+      go_back(s);
+      idle(env.settle_cycles);
+      send_taken_note(n);
+      for (int i = 0; i < 20; i++) begin
+        idle(1);
+        expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN),
+                    "second resend held while rtx_busy");
+      end
+      cur_rtx_busy[s] = 0;
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "second resend after rtx_busy");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "second resend sent");
+
+      $display("fin_resend_held_by_rtx: the ACK of the FIN drops a held resend");
+      cur_rtx_busy[s] = 1;
+      go_back(s);
+      idle(env.settle_cycles);
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0));
+      idle(1);
+      cur_rtx_busy[s] = 0;
+      idle(1);
+      expect_true(vif.status[s].state == TCP_FIN_WAIT_2 && !vif.ctl_req[s],
+                  "no resend in FIN_WAIT_2 once rtx_busy falls");
+    endtask
+
+    // A FIN is resent when its go-back passed its last segment, never by the expiry itself
+    task test_fin_resend_after_back_done();
+      int        s = 10;
+      cycle_in_t in;
+      rx_event_t e;
+      tx_note_t  n;
+      $display("fin_resend_after_back_done: an RTO expiry alone resends no FIN");
+      establish(s, 32'h1800_0000, 16'd8000, 0, 0);
+      commit(s, 200);
+      serve(s);
+      idle(1);
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      serve(s);
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].state == TCP_FIN_WAIT_1 && !vif.ctl_req[s],
+                  "FIN_WAIT_1, nothing owed");
+      send_timer(s, TMR_RTO);
+      for (int i = 0; i < env.settle_cycles + 20; i++) begin
+        idle(1);
+        expect_true(!vif.ctl_req[s],
+                    $sformatf("no FIN resend %0d cycles after the expiry, before the go-back ends",
+                              i + 1));
+      end
+
+      $display("fin_resend_after_back_done: the end of the go-back resends the FIN once");
+      send_back_done(s);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend after back_done");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "FIN resent once");
+      idle(env.settle_cycles);
+      expect_true(!vif.ctl_req[s], "no second FIN resend");
+
+      $display("fin_resend_after_back_done: a go-back end beside the ACK of the data resends the FIN");
+      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt - 1, 16'd8000, 0);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(e);
+      step(in);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = e;
+      in.back_done[s] = 1;
+      step(in);
+      idle(1);
+      expect_true(vif.status[s].snd_una == vif.status[s].snd_nxt - 1 &&
+                  vif.status[s].state == TCP_FIN_WAIT_1, "data acknowledged, FIN not");
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "FIN resent");
+
+      $display("fin_resend_after_back_done: a go-back end beside the ACK of the FIN resends nothing");
+      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(e);
+      step(in);
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = e;
+      in.back_done[s] = 1;
+      step(in);
+      idle(1);
+      expect_true(vif.status[s].state == TCP_FIN_WAIT_2 && !vif.ctl_req[s],
+                  "FIN_WAIT_2, no FIN resend");
+      send_back_done(s);
+      idle(env.settle_cycles);
+      expect_true(!vif.ctl_req[s], "no FIN resend in FIN_WAIT_2");
+
+      $display("fin_resend_after_back_done: a go-back end before the first FIN or beside its note");
+      s = 11;
+      establish(s, 32'h1900_0000, 16'd8000, 0, 0);
+      commit(s, 100);
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      send_back_done(s);
+      idle(1);
+      expect_true(vif.data_req[s] && vif.status[s].close_pending, "data ahead of the FIN");
+      serve(s);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "first FIN owed");
+      n = make_note(s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0, vif.status[s].rcv_nxt);
+      send_take(n);
+      in = idle_in();
+      in.note = n;
+      in.back_done[s] = 1;
+      step(in);
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].state == TCP_FIN_WAIT_1 && !vif.ctl_req[s],
+                  "no FIN resend after the first FIN");
+
+      $display("fin_resend_after_back_done: a go-back end beside a resend's note raises one more");
+      send_back_done(s);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed");
+      send_take(n);
+      in = idle_in();
+      in.note = n;
+      in.back_done[s] = 1;
+      step(in);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "one more FIN resend owed");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "FIN resent");
+
+      // Place the go-back end from the cycle of the expiry on, across the RTO injection
+      $display("fin_resend_after_back_done: a go-back end around the RTO injection resends the FIN");
+      for (int offset = 0; offset <= 6; offset++) begin
+        in = idle_in();
+        in.tmr = '{valid: 1, kind: TMR_RTO, session: session_t'(s)};
+        in.back_done[s] = offset == 0;
+        step(in);
+        for (int k = 1; k <= offset; k++) begin
+          in = idle_in();
+          in.back_done[s] = k == offset;
+          step(in);
+        end
+        idle(env.settle_cycles);
+        expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN,
+                    $sformatf("FIN resend owed, back_done %0d cycles after the expiry", offset));
+        serve(s);
+        idle(1);
+        expect_true(!vif.ctl_req[s], "FIN resent");
+      end
+
+      $display("fin_resend_after_back_done: a go-back end in LAST_ACK resends the FIN");
+      s = 9;
+      establish(s, 32'h1a00_0000, 16'd8000, 0, 0);
+      send_rx(segment(s, flags_of(1, 0, 1, 0), model.sess[s].rcv, model.sess[s].una, 16'd8000, 0));
+      idle(1);
+      serve(s);
+      idle(1);
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      serve(s);
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].state == TCP_LAST_ACK && !vif.ctl_req[s], "LAST_ACK");
+      send_back_done(s);
+      idle(1);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed in LAST_ACK");
+      serve(s);
+      idle(1);
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0));
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].state == TCP_CLOSED && !vif.ctl_req[s], "closed");
+      send_back_done(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "nothing owed after a go-back end once closed");
+    endtask
+
+    // A segment sent while a probe is owed withdraws it for good
+    task test_probe_dropped_by_data();
+      int        s = 8;
+      cycle_in_t in;
+      tx_note_t  n;
+      $display("probe_dropped_by_data: a segment sent while a probe is owed withdraws the probe");
+      establish(s, 32'h1b00_0000, 16'd2000, 0, 0);
+      refuse_window(s);
+      idle(1);
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "probe owed after the refusal");
+      commit(s, 300);
+      idle(1);
+      expect_true(vif.data_req[s] && vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE,
+                  "segment and probe both owed");
+      serve(s);
+      for (int i = 0; i < 8; i++) begin
+        idle(1);
+        expect_true(!vif.ctl_req[s], $sformatf("no probe %0d cycles after the segment", i + 1));
+      end
+      send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd2000, 0));
+      idle(1);
+      expect_true(vif.status[s].snd_una == vif.status[s].snd_nxt && vif.wnd_refused[s],
+                  "segment acknowledged, the refusal kept");
+      for (int i = 0; i < env.settle_cycles; i++) begin
+        idle(1);
+        expect_true(!vif.ctl_req[s], "the withdrawn probe does not come back");
+      end
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "a new expiry probes again");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "probe sent");
+
+      // Place the segment's note from the cycle of the expiry on, across the probe injection
+      $display("probe_dropped_by_data: a segment noted around the probe injection");
+      for (int offset = 0; offset <= 6; offset++) begin
+        commit(s, 100 + offset);
+        idle(1);
+        n = make_note(s, CLS_DATA, CTL_ACK, vif.status[s].snd_nxt, cur_unsent_len[s],
+                      vif.status[s].rcv_nxt);
+        send_take(n);
+        in = idle_in();
+        in.tmr = '{valid: 1, kind: TMR_PROBE, session: session_t'(s)};
+        if (offset == 0) in.note = n;
+        step(in);
+        for (int k = 1; k <= offset; k++) begin
+          in = idle_in();
+          if (k == offset) in.note = n;
+          step(in);
+        end
+        for (int i = 0; i < env.settle_cycles; i++) begin
+          idle(1);
+          expect_true(!vif.ctl_req[s],
+                      $sformatf("no probe while outstanding, noted %0d cycles after the expiry",
+                                offset));
+        end
+        send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd2000,
+                        0));
+        for (int i = 0; i < env.settle_cycles; i++) begin
+          idle(1);
+          expect_true(!vif.ctl_req[s],
+                      $sformatf("no probe once acknowledged, noted %0d cycles after the expiry",
+                                offset));
+        end
+      end
+    endtask
+
+    // No probe leaves after the FIN, even while the FIN's injection waits
+    task test_probe_after_fin_note();
+      int        s = 6;
+      cycle_in_t in;
+      rx_event_t e;
+      tx_note_t  n;
+      $display("probe_after_fin_note: a probe owed when the FIN is noted is dropped at the note");
+      establish(s, 32'h1600_0000, 16'd128, 0, 0);
+      refuse_window(s);
+      idle(1);
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "probe owed after the refusal");
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN requested ahead of the probe");
+
+      // Note the FIN while a header of the session waits, which holds the FIN's injection
+      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd128, 600);
+      n = make_note(s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0, vif.status[s].rcv_nxt);
+      send_take(n);
+      in = idle_in();
+      in.hdr_valid = 1;
+      in.hdr = header_of(e);
+      in.note = n;
+      step(in);
+      for (int i = 0; i < 8; i++) begin
+        idle(1);
+        expect_true(vif.status[s].state == TCP_ESTABLISHED, "FIN injection held by the header");
+        expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE),
+                    $sformatf("no probe %0d cycles after the FIN's note", i + 1));
+      end
+      in = idle_in();
+      in.rx_valid = 1;
+      in.rx = e;
+      step(in);
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].state == TCP_FIN_WAIT_1, "FIN_WAIT_1 after the segment");
+      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_ACK, "only the ACK of the data owed");
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], "nothing owed once the data is acknowledged");
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(!vif.ctl_req[s], "no probe from an expiry after the FIN");
+
+      $display("probe_after_fin_note: a new connection starts without the dropped probe");
+      send_cmd(s, CMD_ABORT);
+      idle(env.settle_cycles);
+      serve(s);
+      idle(env.settle_cycles);
+      establish(s, 32'h1700_0000, 16'd128, 0, 0);
+      expect_true(!vif.ctl_req[s], "nothing owed after OPEN");
+    endtask
+
 
     string test_name;
     bit    verbose;
@@ -2865,6 +3219,10 @@ module tb_tcp_state;
             "control_after_take": test_control_after_take();
             "fin_acked": test_fin_acked();
             "syn_after_data": test_syn_after_data();
+            "fin_resend_held_by_rtx": test_fin_resend_held_by_rtx();
+            "probe_after_fin_note": test_probe_after_fin_note();
+            "fin_resend_after_back_done": test_fin_resend_after_back_done();
+            "probe_dropped_by_data": test_probe_dropped_by_data();
             default: fail({"unknown test ", test_name});
           endcase
           $display("draining");
