@@ -55,6 +55,14 @@ Ports
    * - ``unsent_valid_i``, ``unsent_len_i``, ``spec_busy_i``, ``ing_open_i``
      - in
      - next unsent segment, speculative frame and order packet state
+   * - ``rtx_busy_i``
+     - in
+     - per session, a retransmission is pending, running or on the wire
+       (``rtx_busy_o`` of ``yl_rtx``)
+   * - ``back_done_i``
+     - in
+     - per session, a one-cycle pulse from ``yl_rtx`` when a go-back passed
+       its last record or ended with no record sent
    * - ``wnd_refusal_i``
      - in
      - an ARM refused with ``REFUSE_WINDOW``, one cycle after its check read
@@ -102,7 +110,7 @@ Field ownership
      - receive events and injected work
    * - request toggles (RST, SYN, FIN, probe, ``ack_now``)
      - event pipeline
-     - raised by events
+     - raised by events, the FIN toggle also by ``back_done_i``
    * - raised-again bits, one per request toggle
      - event pipeline and take
      - set by a raise, cleared by ``tx_take_i`` of the same kind
@@ -323,10 +331,11 @@ Published state and requests
 ----------------------------
 
 ``status_o`` is taken straight from the session registers. ``data_req_o``
-and ``ctl_req_o`` are computed from registers and from the registered inputs
-``unsent_*``, ``spec_busy_i`` and ``ing_open_i`` with one compare each, so a
-consumer can register them directly. A send note applied at the end of
-cycle n is visible in the requests in cycle n + 1.
+and ``ctl_req_o`` are computed from registers and from the inputs
+``unsent_*``, ``spec_busy_i``, ``ing_open_i`` and ``rtx_busy_i``, which are
+published state of other units, with one compare each, so a consumer can
+register them directly. A send note applied at the end of cycle n is visible
+in the requests in cycle n + 1.
 
 .. list-table::
    :header-rows: 1
@@ -345,10 +354,11 @@ cycle n is visible in the requests in cycle n + 1.
      - ESTABLISHED or CLOSE_WAIT with CLOSE pending, no FIN sent,
        ``snd_nxt`` = commit tail, ``spec_busy_i`` and ``ing_open_i`` clear, or
        the FIN sent and not acknowledged (FIN_WAIT_1, CLOSING or LAST_ACK)
-       with the FIN toggle owed after an RTO. The ACK that covers the FIN
-       withdraws that request
+       with the FIN toggle owed after ``back_done_i`` and ``rtx_busy_i``
+       clear. The ACK that covers the FIN withdraws that request
    * - PROBE
-     - ESTABLISHED or CLOSE_WAIT and the probe toggle is owed
+     - ESTABLISHED or CLOSE_WAIT, no FIN sent, ``snd_nxt`` = ``snd_una``, and
+       the probe toggle is owed
    * - ACK
      - a synchronized state and ``ack_sent_valid`` clear, ``ack_sent`` not
        equal to ``rcv_nxt``, or ``ack_now`` owed
@@ -363,6 +373,33 @@ kind ``CTL_RST_ANSWER``, and its send note clears the RST request as a
 when the SYN-ACK is accepted is withdrawn. The unit asserts that a SYN note
 of a session that is not CLOSED carries the session's ISS and that a FIN
 note sits at ``snd_nxt``, or one below it once the FIN was sent.
+
+An RTO expiry raises no FIN resend itself. ``yl_rtx`` walks the go-back of
+the expiry and pulses ``back_done_i`` of the session in the cycle after the
+walk passed its last record, or as soon as the go-back finds no sent record.
+:doc:`rtx` gives the walks that end without a pulse. The pulse raises the
+FIN toggle when the FIN was sent and is not acknowledged, read from the
+registers before the edge. A pulse in the cycle of the first FIN's note
+therefore raises nothing, a pulse in the cycle of a resent FIN's note leaves
+one more resend owed, and an ACK of the FIN written at the same edge
+withdraws the raise.
+
+The owed resend is requested only while ``rtx_busy_i`` of the session is
+clear, so the FIN follows the last resend of its go-back on the wire. The
+request also falls while a fast retransmit or a later go-back of the session
+runs. A FIN that the scheduler decided before the fall is withdrawn unless it
+starts within two cycles (see :doc:`tx`, Recheck). If it does start, the
+later go-back resends its segments after it and raises one more FIN when it
+ends.
+
+A probe toggle that is owed is withdrawn at every edge at which the
+registered ``snd_nxt`` differs from ``snd_una``, and the PROBE request reads
+the same compare, so it falls in the cycle after the note. A probe that passed
+its check when its expiry was applied is thus dropped once a segment or the
+first FIN of the session is sent, and it does not come back when ``snd_una``
+catches up. The state moves to FIN_WAIT_1 or LAST_ACK only when the FIN's
+injection is applied, which can wait behind receive events of the session,
+so the request also needs the FIN sent flag clear.
 
 In CLOSED the only request that can be raised is RST, so ``ctl_req_o`` of a
 CLOSED session is set exactly while its RST waits to be sent. The host must
@@ -405,9 +442,26 @@ later), commits, speculative frames, commands and timer expiries on 2 to 32
 sessions, and compares every output with a transaction-level reference of
 :doc:`tcp`. The reference applies the timing rules of this page: a note in
 the cycle before a fresh event counts after it, and a late event's outputs
-come one cycle later. Status, ``data_req_o`` and ``ctl_req_o`` are compared
-in every cycle of every session without pending work, and the outputs of a
-receive event must appear in exactly the cycle the rules give.
+come one cycle later. A ``back_done_i`` pulse reads the FIN sent flag before
+a note of its cycle and the state after a receive event of its cycle. Status,
+``data_req_o`` and ``ctl_req_o`` are compared in every cycle of every session
+without pending work, and the outputs of a receive event must appear in
+exactly the cycle the rules give. Every session is also checked in every
+cycle for a PROBE request while ``snd_nxt`` differs from ``snd_una`` or after
+the FIN's note, and for a FIN resend request while ``rtx_busy_i`` is set.
+
+Most RTO expiries set ``rtx_busy_i`` for up to 100 cycles, and most of those
+go-backs end with ``back_done_i`` in one of the last eight cycles of
+``rtx_busy_i`` or in the cycle after it. Half of the other expiries get
+``back_done_i`` one to eight cycles later. ``rtx_busy_i`` is also raised now
+and then on its own, and ``back_done_i`` comes alone, beside receive events
+of sessions whose FIN is not acknowledged, and beside FIN notes. ARMs are
+refused for the window on sessions without pending work and are followed by
+probe expiries, and most owed probes are left waiting, so that a segment, a
+CLOSE or the FIN can overtake them. Every random run
+prints how many ``back_done_i`` pulses raised a resend or met the ACK of the
+FIN or a FIN note, how many cycles held a resend for ``rtx_busy_i``, and how
+many owed probes a FIN note or a segment withdrew.
 
 .. list-table::
    :header-rows: 1
@@ -478,8 +532,9 @@ receive event must appear in exactly the cycle the rules give.
        more ACK, a raise in the cycle of the take, a raise before the take
        answered once
    * - ``control_after_take``
-     - an RST answer, a SYN resend, a FIN resend and a probe raised again
-       after one of their kind was taken, each sent once more
+     - an RST answer, a SYN resend, a FIN resend (raised by ``back_done_i``)
+       and a probe raised again after one of their kind was taken, each sent
+       once more
    * - ``fin_acked``
      - the ACK of the FIN withdraws an owed FIN resend in FIN_WAIT_2 and in
        TIME_WAIT (from CLOSING), a resend taken before that ACK and noted
@@ -493,5 +548,27 @@ receive event must appear in exactly the cycle the rules give.
        notes in the fetch and the write cycle, a header in the cycle of an
        OPEN of its session, an RTO expiry with the SYN note in its pick cycle,
        an RTO expiry displaced by another session's event with the FIN note
-       in that cycle, and an ABORT between a header and its event
+       in that cycle and no FIN resend until ``back_done_i``, and an ABORT
+       between a header and its event
+   * - ``fin_resend_after_back_done``
+     - no FIN resend from an RTO expiry alone, one after ``back_done_i``, one
+       with the pulse beside the ACK of the data and none beside the ACK of
+       the FIN, none from a pulse before the first FIN or beside its note,
+       one more from a pulse beside a resend's note, one with the pulse zero
+       to six cycles after the expiry (across the RTO injection), one in
+       LAST_ACK and none once CLOSED
+   * - ``fin_resend_held_by_rtx``
+     - a go-back that ends while ``rtx_busy_i`` is set, the FIN resend
+       requested only once it falls and taken back while it rises again, a
+       resend raised after the take of another held the same way, a held
+       resend dropped by the ACK of the FIN
+   * - ``probe_dropped_by_data``
+     - a segment sent while a probe is owed after a window refusal, no probe
+       while it is outstanding or after it is acknowledged until a new
+       expiry, and a segment noted zero to six cycles after a probe expiry
+       (across the probe injection)
+   * - ``probe_after_fin_note``
+     - a probe owed after a window refusal and the FIN noted while a header
+       of the session holds the FIN's injection, no probe from the note on,
+       none from a later probe expiry, and none after the next OPEN
 

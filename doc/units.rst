@@ -33,7 +33,10 @@ or compare, so a consumer can register it directly.
      - session needs a control frame, highest kind first: RST, SYN, FIN,
        window probe, ACK. In CLOSED it is set only while the session's RST
        waits to be sent. A request raised after yl_tx_sched reported a frame
-       of its kind on ``tx_take`` stays set after that frame's note
+       of its kind on ``tx_take`` stays set after that frame's note. A FIN
+       resend is owed after ``back_done`` and waits while ``rtx_busy`` of the
+       session is set. A window probe is requested only while ``snd_nxt``
+       equals ``snd_una``
    * - ``rst_answer[s]``, ``rst_seq[s]``
      - yl_tcp_state
      - the owed RST answers an unacceptable ACK in SYN_SENT. yl_tx_sched
@@ -48,6 +51,11 @@ or compare, so a consumer can register it directly.
    * - ``rtx_busy[s]``
      - yl_rtx
      - a retransmission of the session is queued or being sent
+   * - ``back_done[s]``
+     - yl_rtx
+     - registered one-cycle pulse when a go-back of the session passed its
+       last record or ended with no record sent. yl_tcp_state then resends a
+       FIN that is not yet acknowledged
    * - ``wnd_refused[s]``
      - yl_tcp_state
      - an ARM of the session was refused with ``REFUSE_WINDOW`` since
