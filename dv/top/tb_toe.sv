@@ -124,7 +124,8 @@ module tb_toe;
     if ($value$plusargs("seed_offset=%d", offset)) seed += offset;
     process::self().srandom(seed);
     if (!$value$plusargs("test=%s", name)) name = "e2e_basic";
-    $display("[0] test %s, seed %0d", name, seed);
+    void'($value$plusargs("tick_cycles=%d", TICK_CYCLES));
+    $display("[0] test %s, seed %0d, a tick every %0d cycles", name, seed, TICK_CYCLES);
 
     // Drop the reset before the first edge so that every flop sees its asynchronous clear
     misc_if.rst_n = 1;

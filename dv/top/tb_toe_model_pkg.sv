@@ -5,7 +5,9 @@ package tb_toe_model_pkg;
   import yl_reg_pkg::*;
   import yl_tb_pkg::*;
 
-  localparam int TICK_CYCLES = 100;
+  // Cycles between timer ticks, which tb_toe may take from +tick_cycles before the first tick
+  int TICK_CYCLES = 100;
+
   localparam int EVENT_SLACK = 64;
 
   typedef enum int {
