@@ -30,7 +30,7 @@ package ``yl_tb_pkg``. A unit testbench reuses them by listing
 ``files.f``. The top-level testbench in ``dv/top`` adds the model, the
 environment with the peer and the scoreboards, the test class with its
 groups of tests, and the top module ``tb_toe`` with the clock, a tick every
-100 cycles and the watchdog.
+100 cycles unless ``+tick_cycles`` sets another period, and the watchdog.
 
 Running the tests
 -----------------
@@ -62,6 +62,7 @@ Plusarg               Meaning
 ``+trace``            print every frame, order verdict and peer segment as it
                       is checked
 ``+trace_lanes``      print every non-idle transmit word
+``+tick_cycles=<n>``  cycles between timer ticks (default 100)
 ====================  ========================================================
 
 A test prints a line at each phase, its measured figures and its cover
@@ -208,7 +209,9 @@ Testbench, group             Tests
                              probes, OPEN with an RST waiting, order throughput
 ``dv/top`` retransmit        RTO, backoff, retry limit and fast retransmit,
                              alone and around a speculative frame, probes, free
-                             space, reopening, per-session window scale
+                             space, reopening, per-session window scale, and a
+                             resent FIN behind every segment of its go-back
+                             while another session's go-back runs
 ``dv/top`` boundaries        two requests placed on a boundary that
                              :doc:`interface` gives and one cycle or more
                              either side (below)

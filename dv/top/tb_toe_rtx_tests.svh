@@ -17,6 +17,8 @@ task automatic run_rtx_test(string name, output bit found);
     "retry_limit_committed_waiting": retry_limit_committed_waiting();
     "retry_limit_on_wire":           retry_limit_on_wire();
     "no_probe_after_fin":            no_probe_after_fin();
+    "fin_after_go_back":             fin_after_go_back();
+    "fin_after_go_back_random":      fin_after_go_back_random();
     default: found = 0;
   endcase
 endtask
@@ -2173,5 +2175,484 @@ task automatic no_probe_after_fin();
     send_fail($sformatf("only %0d trials had the expiry that matters after the FIN, at least %0d required",
                         pending_after, FIN_PROBE_MIN_AFTER));
   check_registers(picked);
+  env.close_counters(counters);
+endtask
+
+// FIN resent behind the segments of its go-back
+
+// An expiry's RETRANSMIT event leaves an idle event port within this many cycles of its tick
+localparam int RTX_EVENT_REACH = 16;
+
+// A FIN that started this many cycles before an expiry tick has been sent for that expiry. One that
+// started closer to the tick may or may not be in the go-back.
+localparam int RTX_FIN_SENT_LEAD = 64;
+
+// Ticks within which the go-backs of two sessions with up to 4 KiB outstanding each have ended
+localparam int RTX_GO_BACK_TICKS = 24;
+
+// First beat of the directed case's first packet, in cycles after a tick, and its packets in order
+localparam int RTX_CASE_FIRST_BEAT = 52;
+localparam int RTX_CASE_SESSIONS[4] = '{1, 0, 1, 0};
+localparam int RTX_CASE_LENGTHS[4] = '{1460, 786, 1460, 922};
+
+// Trials of the random variant
+localparam int RTX_FIN_TRIALS = 60;
+
+// First beats taken on the order port, with their sessions
+longint      rtx_first_beats[$];
+int unsigned rtx_first_beat_sessions[$];
+bit          rtx_beat_monitor_on;
+
+task automatic rtx_start_beat_monitor();
+  if (rtx_beat_monitor_on) return;
+  rtx_beat_monitor_on = 1;
+  fork
+    rtx_beat_monitor();
+  join_none
+endtask
+
+task automatic rtx_beat_monitor();
+  bit in_packet;
+  in_packet = 0;
+  forever begin
+    @(posedge env.misc.clk);
+    if (env.orders.vif.tvalid && env.orders.vif.tready) begin
+      if (!in_packet) begin
+        rtx_first_beats.push_back(now_cycle() - 1);
+        rtx_first_beat_sessions.push_back(env.orders.vif.tdest);
+      end
+      in_packet = !env.orders.vif.tlast;
+    end
+  end
+endtask
+
+// Open a session with the test as its peer, which then stays silent
+task automatic rtx_open_silent(toe_session s, int unsigned mss);
+  s.vlan_en  = 0;
+  s.mss      = 16'(mss);
+  s.peer_mss = 1460;
+  s.iss      = $urandom;
+  own_open(s);
+endtask
+
+// ABORT a session opened by rtx_open_silent and hand it back to the environment model
+task automatic rtx_abort_silent(toe_session s);
+  int     rst;
+  int     mark;
+  longint start;
+  mark = wire_frames.size();
+  env.abort_session(s);
+  rtx_wait_kill_rst(s, mark, 2000, rst);
+
+  // Keep the model off the RST until its own transmit monitor has passed it
+  start = now_cycle();
+  while (rst >= 0 && env.lane_end < wire_starts[rst] && now_cycle() - start < 100) @(posedge env.misc.clk);
+  env.own_checks[s.index] = 0;
+  rtx_settle_killed(s);
+  s.rtx_allowance = s.rtx_events;
+endtask
+
+// Take one frame of a session as a first send: the next committed segment, whole, or the FIN once every
+// segment has been sent
+function void rtx_first_send(toe_session s, int index, bit closed, string tag, inout int sent,
+                             inout longint fin_first);
+  yl_frame f;
+  f = wire_frames[index];
+  if (f.flags == (TCP_ACK | TCP_PSH) && sent < s.segments.size() && f.seq == s.segments[sent].seq &&
+      f.payload == s.segments[sent].data) begin
+    sent++;
+  end else if (closed && f.flags == (TCP_FIN | TCP_ACK) && f.payload.size() == 0 && f.seq == s.commit_tail &&
+               fin_first < 0 && sent == s.segments.size()) begin
+    fin_first = wire_starts[index];
+  end else begin
+    env.error($sformatf("%s: %s at cycle %0d is neither a resend of the running go-back nor a first send (%0d of %0d segments sent, FIN %s)",
+                        tag, f.describe(), wire_starts[index], sent, s.segments.size(),
+                        !closed ? string'("not due") : (fin_first < 0) ? string'("not sent") :
+                        $sformatf("sent at %0d", fin_first)));
+  end
+endfunction
+
+// Frames of a session from wire index from up to cycle stop_cycle, split into go-backs at the expiry ticks
+// of its RETRANSMIT events. A go-back resends the segments sent before its expiry, whole and in order,
+// followed by the FIN once if the FIN had been sent. A FIN resend ahead of any of those segments is an
+// error, and so is a missing FIN where the FIN started RTX_FIN_SENT_LEAD cycles or more before the
+// expiry. A go-back whose expiry is less than settle cycles before stop_cycle may still run and is checked
+// only up to stop_cycle. Returns the go-backs, those that owed the FIN, and those whose FIN left early.
+function void rtx_check_go_backs(toe_session s, int from, int events_from, bit closed, longint stop_cycle,
+                                 longint settle, string tag, bit show, output int backs, output int owed,
+                                 output int early);
+  string  key;
+  longint expiries[$];
+  int     frames[$];
+  int     next;
+  int     sent;
+  longint fin_first;
+
+  key   = session_key(s);
+  backs = 0;
+  owed  = 0;
+  early = 0;
+
+  // Expiry ticks of the RETRANSMIT events
+  for (int i = events_from; i < event_codes.size(); i++) begin
+    longint tick;
+    if (event_sessions[i] != s.index || event_codes[i] != EVT_RETRANSMIT) continue;
+    tick = tick_at_or_before(event_cycles[i]);
+    if (event_counts[i] != 1 || event_cycles[i] - tick > RTX_EVENT_REACH)
+      env.error($sformatf("%s: RETRANSMIT event with count %0d at cycle %0d, %0d cycles after the tick at %0d", tag,
+                          event_counts[i], event_cycles[i], event_cycles[i] - tick, tick));
+    if (tick < stop_cycle) expiries.push_back(tick);
+  end
+  backs = expiries.size();
+
+  // Frames of the session, each with the right ACK field
+  for (int i = from; i < wire_frames.size(); i++) begin
+    if (wire_keys[i] != key || wire_starts[i] >= stop_cycle) continue;
+    frames.push_back(i);
+    if (wire_frames[i].ack != s.rcv_nxt)
+      env.error($sformatf("%s: %s at cycle %0d, expected ACK %08x", tag, wire_frames[i].describe(), wire_starts[i],
+                          s.rcv_nxt));
+  end
+
+  // Take the first sends up to the first expiry
+  next      = 0;
+  sent      = 0;
+  fin_first = -1;
+  while (next < frames.size() && (expiries.size() == 0 || wire_starts[frames[next]] < expiries[0])) begin
+    rtx_first_send(s, frames[next], closed, tag, sent, fin_first);
+    next++;
+  end
+  if (show)
+    env.note($sformatf("  %s: %0d segments and %0s sent before the first expiry, FIN at %08x", tag, sent,
+                       (fin_first < 0) ? string'("no FIN") : $sformatf("the FIN at %0d", fin_first), s.commit_tail));
+
+  // Check each go-back up to the next expiry
+  foreach (expiries[e]) begin
+    longint stop;
+    int     outstanding;
+    int     resent;
+    bit     fin_owed;
+    bit     fin_done;
+    bit     fin_early;
+    bit     whole;
+    string  seen;
+
+    stop        = (e + 1 < expiries.size()) ? expiries[e+1] : stop_cycle;
+    outstanding = sent;
+    fin_owed    = closed && fin_first >= 0 && fin_first + RTX_FIN_SENT_LEAD <= expiries[e];
+    resent      = 0;
+    fin_done    = 0;
+    fin_early   = 0;
+    seen        = "";
+    for (; next < frames.size() && wire_starts[frames[next]] < stop; next++) begin
+      yl_frame f;
+      int      w;
+      w = frames[next];
+      f = wire_frames[w];
+      if (f.flags == (TCP_ACK | TCP_PSH) && resent < outstanding && f.seq == s.segments[resent].seq &&
+          f.payload == s.segments[resent].data) begin
+        seen = {seen, $sformatf(" %08x@%0d", f.seq, wire_starts[w])};
+        resent++;
+      end else if (closed && f.flags == (TCP_FIN | TCP_ACK) && f.payload.size() == 0 && f.seq == s.commit_tail &&
+                   fin_first >= 0) begin
+        seen = {seen, $sformatf(" FIN@%0d", wire_starts[w])};
+        if (resent < outstanding && !fin_early) begin
+          fin_early = 1;
+          env.error($sformatf("%s: go-back of the expiry tick %0d resent the FIN at cycle %0d after only %0d of its %0d segments (next %08x)",
+                              tag, expiries[e], wire_starts[w], resent, outstanding, s.segments[resent].seq));
+        end
+        if (fin_done)
+          env.error($sformatf("%s: go-back of the expiry tick %0d resent the FIN again at cycle %0d", tag, expiries[e],
+                              wire_starts[w]));
+        fin_done = 1;
+      end else begin
+        rtx_first_send(s, w, closed, tag, sent, fin_first);
+      end
+    end
+
+    // Check the go-back's end unless stop_cycle cut it short
+    whole = e + 1 < expiries.size() || expiries[e] + settle <= stop_cycle;
+    if (whole && resent != outstanding)
+      env.error($sformatf("%s: go-back of the expiry tick %0d resent %0d of its %0d segments", tag, expiries[e], resent,
+                          outstanding));
+    if (whole && fin_owed && !fin_done)
+      env.error($sformatf("%s: go-back of the expiry tick %0d did not resend the FIN sent at cycle %0d", tag,
+                          expiries[e], fin_first));
+    if (fin_owed && whole) owed++;
+    if (fin_early) early++;
+    if (show)
+      env.note($sformatf("  %s: expiry tick %0d, resends%s%s", tag, expiries[e], (seen == "") ? string'(" none") : seen,
+                         whole ? string'("") : string'(" (cut short)")));
+  end
+endfunction
+
+// Sessions 1 and 0 send interleaved packets to a silent peer, and session 0 closes behind its second.
+// Session 1 expires a tick or two ahead of session 0, so the go-back of session 0 waits behind that of
+// session 1 at each of three expiries.
+task automatic fin_after_go_back();
+  toe_session closing;
+  toe_session other;
+  int         mark;
+  int         events_from;
+  int         beats_from;
+  int         backs[2];
+  int         owed[2];
+  int         early[2];
+  longint     reference;
+  longint     limit;
+  longint     close_done;
+  longint     stop_cycle;
+  string      line;
+
+  rtx_start_monitors();
+  rtx_start_beat_monitor();
+  if (TICK_CYCLES != 64) env.error($sformatf("the case is set for a tick every 64 cycles, not %0d", TICK_CYCLES));
+  env.orders.gap_percent = 0;
+  rtx_timers(30, 60, 10);
+  closing = env.sessions[0];
+  other   = env.sessions[1];
+
+  phase("open sessions 0 and 1 with an effective MSS of 1460, the test as their peer");
+  rtx_open_silent(other, 1460);
+  rtx_open_silent(closing, 1460);
+  env.wait_cycles(2 * TICK_CYCLES);
+
+  // Queue the four packets back to back, the first beat RTX_CASE_FIRST_BEAT cycles after a tick
+  phase("packets of sessions 1 and 0 interleaved to a silent peer, CLOSE of session 0 after its second");
+  reference = tick_after(now_cycle(), 1);
+  wait_until(reference + RTX_CASE_FIRST_BEAT);
+  mark        = wire_frames.size();
+  events_from = event_codes.size();
+  beats_from  = rtx_first_beats.size();
+  for (int i = 0; i < $size(RTX_CASE_LENGTHS); i++) env.queue_order(RTX_CASE_SESSIONS[i], RTX_CASE_LENGTHS[i]);
+  while (closing.queued_bytes != 0) @(posedge env.misc.clk);
+  env.axil.max_delay     = 0;
+  env.axil.ready_percent = 100;
+  env.close_session(closing);
+  close_done = now_cycle();
+  line = "";
+  for (int i = beats_from; i < rtx_first_beats.size(); i++)
+    line = {line, $sformatf(" session %0d at +%0d,", rtx_first_beat_sessions[i], rtx_first_beats[i] - reference)};
+  env.note($sformatf("  tick at %0d, first beats:%s CLOSE answered at +%0d", reference, line, close_done - reference));
+  if (closing.segments.size() != 2 || other.segments.size() != 2)
+    env.error($sformatf("sessions 0 and 1 committed %0d and %0d packets, expected 2 each", closing.segments.size(),
+                        other.segments.size()));
+
+  // Let session 0 expire three times, with the go-back of session 1 ahead of each
+  phase("expiries of both sessions");
+  limit = now_cycle() + (env.globals.rto_init + 2 * env.globals.rto_max + 8) * TICK_CYCLES;
+  while (count_events(closing.index, EVT_RETRANSMIT, events_from) < 3 && now_cycle() < limit)
+    @(posedge env.misc.clk);
+  wait_until(now_cycle() + RTX_GO_BACK_TICKS * TICK_CYCLES);
+  stop_cycle = now_cycle();
+  for (int i = mark; i < wire_frames.size(); i++)
+    if (wire_keys[i] inside {session_key(closing), session_key(other)})
+      env.note($sformatf("  +%0d %s", wire_starts[i] - reference, wire_frames[i].describe()));
+  rtx_check_go_backs(other, mark, events_from, 0, stop_cycle, RTX_GO_BACK_TICKS * TICK_CYCLES, "session 1", 1,
+                     backs[1], owed[1], early[1]);
+  rtx_check_go_backs(closing, mark, events_from, 1, stop_cycle, RTX_GO_BACK_TICKS * TICK_CYCLES, "session 0", 1,
+                     backs[0], owed[0], early[0]);
+  env.note($sformatf("session 0: %0d go-backs, %0d owed the FIN, %0d resent it early; session 1: %0d go-backs", backs[0],
+                     owed[0], early[0], backs[1]));
+  if (owed[0] < 3 || backs[1] < 3)
+    env.error($sformatf("%0d go-backs of session 0 owed the FIN and session 1 had %0d, expected 3 each", owed[0],
+                        backs[1]));
+
+  phase("abort both sessions");
+  rtx_abort_silent(closing);
+  rtx_abort_silent(other);
+  env.wait_quiet();
+  env.close_counters(counters);
+endtask
+
+// Expiry tick of a session's first RETRANSMIT event from index events_from on, and the start of its last
+// frame from wire index from on that starts after that tick and before stop_cycle, each -1 where there is none
+function void rtx_first_go_back(toe_session s, int from, int events_from, longint stop_cycle, output longint tick,
+                                output longint last);
+  longint raised;
+  raised = first_event_cycle(s.index, EVT_RETRANSMIT, events_from);
+  tick   = (raised < 0) ? -1 : tick_at_or_before(raised);
+  last   = -1;
+  if (tick < 0) return;
+  for (int i = from; i < wire_frames.size(); i++)
+    if (wire_keys[i] == session_key(s) && wire_starts[i] >= tick && wire_starts[i] < stop_cycle) last = wire_starts[i];
+endfunction
+
+// Lengths of count packets of at most an MSS that a bank takes one after another with nothing
+// acknowledged. Before each packet the bank must still hold a whole MSS past the 16-byte line of the head.
+function void rtx_fin_lengths(int unsigned count, int unsigned mss, output int unsigned lengths[$]);
+  int unsigned budget;
+  budget = 4096 - 16 - mss;
+  lengths.delete();
+  for (int i = 0; i < count; i++) begin
+    int unsigned most;
+    most = mss;
+    if (i + 1 < count && budget / (count - 1 - i) < most) most = budget / (count - 1 - i);
+    lengths.push_back($urandom_range(most, (most < 64) ? most : 64));
+    if (i + 1 < count) budget -= lengths[i];
+  end
+endfunction
+
+// One trial with two silent sessions. Session a commits 4 to 6 packets and session b 1 to 4, interleaved
+// with random gaps from a random tick phase on. Session a closes some cycles after its last packet, and
+// session b does in a third of the trials. Both are left to expire, and their go-backs are checked.
+// Returns whether either session expired while the other's first go-back ran.
+task automatic rtx_fin_trial(int trial, output int owed, output int early, output bit overlap);
+  int unsigned picked[$];
+  toe_session  a;
+  toe_session  b;
+  int unsigned a_lengths[$];
+  int unsigned b_lengths[$];
+  int unsigned owners[$];
+  int unsigned lengths[$];
+  int unsigned a_close;
+  int unsigned b_close;
+  bit          b_closes;
+  bit          a_queued;
+  bit          b_queued;
+  int          a_last;
+  int          b_last;
+  int          mark;
+  int          events_from;
+  int          backs[2];
+  int          counts[2];
+  int          late[2];
+  longint      limit;
+  longint      both_seen;
+  longint      stop_cycle;
+  longint      ticks[2];
+  longint      lasts[2];
+  string       tags[2];
+
+  void'(pick_sessions(2, picked));
+  a = env.sessions[picked[0]];
+  b = env.sessions[picked[1]];
+  rtx_open_silent(a, $urandom_range(1460, 536));
+  rtx_open_silent(b, 1460);
+  rtx_fin_lengths($urandom_range(6, 4), a.eff_mss, a_lengths);
+  rtx_fin_lengths($urandom_range(4, 1), b.eff_mss, b_lengths);
+
+  // Interleave the packets, a random draw at each step
+  begin
+    int next_a;
+    int next_b;
+    next_a = 0;
+    next_b = 0;
+    while (next_a < a_lengths.size() || next_b < b_lengths.size()) begin
+      if (next_b == b_lengths.size() ||
+          next_a < a_lengths.size() && $urandom_range(a_lengths.size() + b_lengths.size() - 1) < a_lengths.size()) begin
+        owners.push_back(a.index);
+        lengths.push_back(a_lengths[next_a++]);
+      end else begin
+        owners.push_back(b.index);
+        lengths.push_back(b_lengths[next_b++]);
+      end
+    end
+  end
+  foreach (owners[i]) begin
+    if (owners[i] == a.index) a_last = i;
+    else b_last = i;
+  end
+  a_close  = $urandom_range(300);
+  b_close  = $urandom_range(300);
+  b_closes = $urandom_range(2) == 0;
+  tags[0]  = $sformatf("trial %0d, session %0d", trial, a.index);
+  tags[1]  = $sformatf("trial %0d, session %0d", trial, b.index);
+  phase($sformatf("trial %0d: session %0d sends %0d packets (MSS %0d) and closes %0d cycles after the last, session %0d sends %0d%s",
+                  trial, a.index, a_lengths.size(), a.eff_mss, a_close, b.index, b_lengths.size(),
+                  b_closes ? $sformatf(" and closes %0d cycles after the last", b_close) : string'("")));
+
+  // Send the packets from a random tick phase, and close alongside
+  wait_until(tick_after(now_cycle(), 1) + $urandom_range(TICK_CYCLES - 1));
+  mark        = wire_frames.size();
+  events_from = event_codes.size();
+  a_queued    = 0;
+  b_queued    = 0;
+  fork
+    begin
+      foreach (owners[i]) begin
+        env.wait_cycles(($urandom_range(3) == 0) ? $urandom_range(3 * TICK_CYCLES) : $urandom_range(40));
+        env.queue_order(owners[i], lengths[i]);
+        while (env.orders.pending.num() != 0 || env.orders.busy) @(posedge env.misc.clk);
+        if (i == a_last) a_queued = 1;
+        if (i == b_last) b_queued = 1;
+      end
+    end
+    begin
+      while (!a_queued || a.queued_bytes != 0) @(posedge env.misc.clk);
+      env.wait_cycles(a_close);
+      env.close_session(a);
+    end
+    begin
+      while (!b_queued || b.queued_bytes != 0) @(posedge env.misc.clk);
+      env.wait_cycles(b_close);
+      if (b_closes) env.close_session(b);
+    end
+  join
+  if (a.segments.size() != a_lengths.size() || b.segments.size() != b_lengths.size())
+    env.error($sformatf("trial %0d: %0d and %0d packets committed, %0d and %0d sent", trial, a.segments.size(),
+                        b.segments.size(), a_lengths.size(), b_lengths.size()));
+
+  // Wait for the first expiry of each session and the go-backs after the later one
+  limit = now_cycle() + (env.globals.rto_init + 8) * TICK_CYCLES;
+  while ((first_event_cycle(a.index, EVT_RETRANSMIT, events_from) < 0 ||
+          first_event_cycle(b.index, EVT_RETRANSMIT, events_from) < 0) && now_cycle() < limit)
+    @(posedge env.misc.clk);
+  both_seen = now_cycle();
+  if (first_event_cycle(a.index, EVT_RETRANSMIT, events_from) < 0 ||
+      first_event_cycle(b.index, EVT_RETRANSMIT, events_from) < 0)
+    env.error($sformatf("trial %0d: no expiry of both sessions by cycle %0d", trial, limit));
+  wait_until(tick_at_or_before(both_seen) + RTX_GO_BACK_TICKS * TICK_CYCLES);
+  stop_cycle = now_cycle();
+  rtx_check_go_backs(a, mark, events_from, 1, stop_cycle, RTX_GO_BACK_TICKS * TICK_CYCLES, tags[0], 1, backs[0],
+                     counts[0], late[0]);
+  rtx_check_go_backs(b, mark, events_from, b_closes, stop_cycle, RTX_GO_BACK_TICKS * TICK_CYCLES, tags[1], 1,
+                     backs[1], counts[1], late[1]);
+  owed  = counts[0] + counts[1];
+  early = late[0] + late[1];
+
+  // Tell whether one session expired while the other's go-back ran
+  rtx_first_go_back(a, mark, events_from, stop_cycle, ticks[0], lasts[0]);
+  rtx_first_go_back(b, mark, events_from, stop_cycle, ticks[1], lasts[1]);
+  overlap = ticks[0] >= 0 && ticks[1] >= 0 && (ticks[0] >= ticks[1] && ticks[0] < lasts[1] ||
+                                               ticks[1] >= ticks[0] && ticks[1] < lasts[0]);
+  if (overlap) env.note($sformatf("  trial %0d: one session expired while the other's go-back ran", trial));
+  rtx_abort_silent(a);
+  rtx_abort_silent(b);
+  env.wait_quiet();
+endtask
+
+task automatic fin_after_go_back_random();
+  int owed_trials;
+  int early_trials;
+  int owed_total;
+  int overlaps;
+
+  rtx_start_monitors();
+  env.orders.gap_percent = 0;
+  rtx_timers(30, 60, 10);
+  owed_trials  = 0;
+  early_trials = 0;
+  owed_total   = 0;
+  overlaps     = 0;
+  for (int trial = 0; trial < RTX_FIN_TRIALS; trial++) begin
+    int owed;
+    int early;
+    bit overlap;
+    rtx_fin_trial(trial, owed, early, overlap);
+    owed_total += owed;
+    if (overlap) overlaps++;
+    if (owed != 0) owed_trials++;
+    if (early != 0) early_trials++;
+  end
+  env.note($sformatf("%0d of %0d trials had a go-back that owed the FIN (%0d go-backs in all), %0d resent a FIN early",
+                     owed_trials, RTX_FIN_TRIALS, owed_total, early_trials));
+  env.note($sformatf("%0d of %0d trials had one session expire while the other's go-back ran", overlaps,
+                     RTX_FIN_TRIALS));
+  if (owed_trials * 10 < RTX_FIN_TRIALS * 9)
+    env.error($sformatf("only %0d of %0d trials had a go-back that owed the FIN", owed_trials, RTX_FIN_TRIALS));
+  if (overlaps * 3 < RTX_FIN_TRIALS)
+    env.error($sformatf("only %0d of %0d trials had one session expire while the other's go-back ran", overlaps,
+                        RTX_FIN_TRIALS));
   env.close_counters(counters);
 endtask
