@@ -87,14 +87,14 @@ module tb_toe;
   assign misc_if.sched_data_req    = 32'(dut.u_tx_sched.data_req_q);
   assign misc_if.sched_probe_valid = 1'b1;
 
-  // Timer tick every TICK_CYCLES
+  // Timer tick every tick_period
   always_ff @(posedge clk) begin
     if (!misc_if.rst_n) begin
       tick_count   <= 0;
       misc_if.tick <= 0;
     end else begin
-      tick_count   <= (tick_count == TICK_CYCLES - 1) ? 0 : tick_count + 1;
-      misc_if.tick <= (tick_count == TICK_CYCLES - 1);
+      tick_count   <= (tick_count == tick_period - 1) ? 0 : tick_count + 1;
+      misc_if.tick <= (tick_count == tick_period - 1);
     end
   end
 
@@ -124,8 +124,8 @@ module tb_toe;
     if ($value$plusargs("seed_offset=%d", offset)) seed += offset;
     process::self().srandom(seed);
     if (!$value$plusargs("test=%s", name)) name = "e2e_basic";
-    void'($value$plusargs("tick_cycles=%d", TICK_CYCLES));
-    $display("[0] test %s, seed %0d, a tick every %0d cycles", name, seed, TICK_CYCLES);
+    void'($value$plusargs("tick_cycles=%d", tick_period));
+    $display("[0] test %s, seed %0d, a tick every %0d cycles", name, seed, tick_period);
 
     // Drop the reset before the first edge so that every flop sees its asynchronous clear
     misc_if.rst_n = 1;

@@ -807,7 +807,7 @@ task automatic bnd_room_round(toe_session s, int unsigned covered);
   for (int i = 0; i < int'(covered); i++) begin
     resend = -1;
     while (resend < 0) begin
-      rtx_next_data(s, next, (env.globals.rto_init + 3) * TICK_CYCLES, index);
+      rtx_next_data(s, next, (env.globals.rto_init + 3) * tick_period, index);
       if (index < 0) break;
       next = index + 1;
       if (wire_frames[index].seq == sent[i].seq) resend = index;

@@ -1081,7 +1081,7 @@ package tb_toe_env_pkg;
     function void enter_time_wait(toe_session s, longint cycle);
       s.state = TCP_TIME_WAIT;
       s.time_wait_entry = cycle;
-      s.expect_event(EVT_CLOSED, 0, cycle + (globals.time_wait + 1) * TICK_CYCLES);
+      s.expect_event(EVT_CLOSED, 0, cycle + (globals.time_wait + 1) * tick_period);
     endfunction
 
     // Transmit scoreboard
@@ -1351,7 +1351,7 @@ package tb_toe_env_pkg;
         hit("tx data resent");
         if (index < live) hit("tx data resent after its ACK");
         if (!s.fast_rtx_allowed && !continuing &&
-            item.start_cycle - oldest < (globals.rto_init - 1) * TICK_CYCLES)
+            item.start_cycle - oldest < (globals.rto_init - 1) * tick_period)
           error($sformatf("%s: resent %0d cycles after the first send, before any RTO or third duplicate ACK",
                           tag, item.start_cycle - segment.first_sent));
 
@@ -1388,7 +1388,7 @@ package tb_toe_env_pkg;
     // A go-back resends in order and may let new data in between, so a later segment soon after continues it
     function bit goback_running(toe_session s, longint cycle, int index);
       return s.goback_next >= 0 && index >= s.goback_next &&
-             cycle - s.goback_cycle < (globals.rto_init - 1) * TICK_CYCLES;
+             cycle - s.goback_cycle < (globals.rto_init - 1) * tick_period;
     endfunction
 
     function void check_pure_ack(toe_session s, yl_frame f, yl_tx_item item, string tag);
@@ -1598,7 +1598,7 @@ package tb_toe_env_pkg;
           if (s.events[i].reason == 8'hFF && item.code == EVT_ORDER_DROPPED) any = 1;
           else reason |= s.events[i].reason;
           if (item.code == EVT_CLOSED && s.state == TCP_TIME_WAIT) begin
-            if (item.cycle < s.time_wait_entry + (globals.time_wait - 1) * TICK_CYCLES)
+            if (item.cycle < s.time_wait_entry + (globals.time_wait - 1) * tick_period)
               error($sformatf("session %0d left TIME_WAIT after %0d cycles", s.index,
                               item.cycle - s.time_wait_entry));
             s.state = TCP_CLOSED;
@@ -1864,7 +1864,7 @@ package tb_toe_env_pkg;
       fast_busy = s.fast_rtx_allowed || cycle <= s.fast_rtx_last_word;
       view.rtx_possible = fast_busy || goback_running(s, cycle, s.goback_next) || live < s.segments.size() &&
                           s.segments[live].first_sent >= 0 &&
-                          cycle - s.segments[live].first_sent >= (globals.rto_init - 1) * TICK_CYCLES;
+                          cycle - s.segments[live].first_sent >= (globals.rto_init - 1) * tick_period;
       view.window       = int'(s.right_edge - s.snd_nxt);
       view.bank_free    = s.bank_free();
       view.records_full = s.segments.size() - live >= NUM_RECORDS;
@@ -2757,7 +2757,7 @@ package tb_toe_env_pkg;
         if (s.close_pending && !s.fin_sent) return $sformatf("session %0d FIN not sent", i);
         if (s.state inside {TCP_FIN_WAIT_1, TCP_FIN_WAIT_2, TCP_CLOSING, TCP_LAST_ACK})
           return $sformatf("session %0d in %s", i, s.state.name());
-        if (s.state == TCP_TIME_WAIT && now_cycle() < s.time_wait_entry + (globals.time_wait + 2) * TICK_CYCLES)
+        if (s.state == TCP_TIME_WAIT && now_cycle() < s.time_wait_entry + (globals.time_wait + 2) * tick_period)
           return $sformatf("session %0d in TIME_WAIT", i);
         if (s.next_unsent != s.segments.size())
           return $sformatf("session %0d has %0d segments unsent", i, s.segments.size() - s.next_unsent);

@@ -395,7 +395,7 @@ task automatic hold_window_trial(toe_session s, toe_session armed, int d, int la
   probe_at   = -1;
   data_index = -1;
   index      = mark;
-  limit      = lapse + (env.globals.rto_init + 3) * TICK_CYCLES;
+  limit      = lapse + (env.globals.rto_init + 3) * tick_period;
   while (probe_at < 0 && data_index < 0 && now_cycle() < limit) begin
     for (; index < wire_frames.size(); index++) begin
       if (wire_keys[index] != key) continue;
@@ -547,7 +547,7 @@ task automatic hold_resend_calibrate(toe_session s, output int latency);
   hold_resend_orders(s, first, una);
   if (first < 0) return;
   resend = first;
-  do rtx_next_data(s, resend + 1, (env.globals.rto_init + 3) * TICK_CYCLES, resend);
+  do rtx_next_data(s, resend + 1, (env.globals.rto_init + 3) * tick_period, resend);
   while (resend >= 0 && wire_frames[resend].seq != una);
   if (resend < 0) begin
     env.error($sformatf("session %0d: the order at %08x was not resent", s.index, una));
@@ -656,7 +656,7 @@ task automatic hold_resend_trial(toe_session s, toe_session other, int offset, i
 
   // The go-back must have started at tick n
   event_at = first_event_cycle(s.index, EVT_RETRANSMIT, events_from);
-  if (event_at <= n || event_at >= n + TICK_CYCLES)
+  if (event_at <= n || event_at >= n + tick_period)
     env.error($sformatf("%s: RETRANSMIT event of session %0d in cycle %0d, expected between the expiry tick and the next",
                         tag, s.index, event_at));
 

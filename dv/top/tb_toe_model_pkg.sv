@@ -6,7 +6,7 @@ package tb_toe_model_pkg;
   import yl_tb_pkg::*;
 
   // Cycles between timer ticks, which tb_toe may take from +tick_cycles before the first tick
-  int TICK_CYCLES = 100;
+  int tick_period = 100;
 
   localparam int EVENT_SLACK = 64;
 

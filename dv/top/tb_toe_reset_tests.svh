@@ -290,7 +290,7 @@ task automatic reset_mid_tx_frame();
   s.ack_policy = ACK_AT_ONCE;
 
   // A timer left from before the reset would fire within ten ticks
-  reset_check_idle(10 * TICK_CYCLES);
+  reset_check_idle(10 * tick_period);
   env.globals.rto_init = rto_init;
   env.globals.rto_max  = rto_max;
   reset_after(picked);

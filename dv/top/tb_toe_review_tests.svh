@@ -175,14 +175,14 @@ endtask
 function longint tick_after(longint cycle, int unsigned n);
   longint phase;
   longint first;
-  phase = tick_cycles[0] % TICK_CYCLES;
-  first = cycle + 1 + ((phase - (cycle + 1) % TICK_CYCLES) + TICK_CYCLES) % TICK_CYCLES;
-  return first + longint'(n - 1) * TICK_CYCLES;
+  phase = tick_cycles[0] % tick_period;
+  first = cycle + 1 + ((phase - (cycle + 1) % tick_period) + tick_period) % tick_period;
+  return first + longint'(n - 1) * tick_period;
 endfunction
 
 // Last tick at or before a cycle
 function longint tick_at_or_before(longint cycle);
-  return tick_after(cycle - TICK_CYCLES, 1);
+  return tick_after(cycle - tick_period, 1);
 endfunction
 
 // Index of the next wire frame of the session from index from, -1 when none within limit cycles
@@ -873,11 +873,11 @@ task automatic kill_trial(toe_session s, int kind, int offset, output bit expiry
   resp = RESP_OKAY;
   if (kind == KILL_NONE) begin
     expiry = -1;
-    next_wire_frame(s, mark, (env.globals.rto_init + 3) * TICK_CYCLES, index);
+    next_wire_frame(s, mark, (env.globals.rto_init + 3) * tick_period, index);
     if (index < 0) env.error($sformatf("session %0d: no frame after the RTO", s.index));
     env.wait_cycles(50);
     if (env.globals.retry_limit != 0) env.axil.write(s.session_reg(SESS_CMD), {30'd0, CMD_VALUE_ABORT}, resp);
-    env.wait_cycles(6 * TICK_CYCLES);
+    env.wait_cycles(6 * tick_period);
   end else begin
     expiry = tick_after(data_end, kill_expiry_tick);
     if (kind == KILL_ABORT) begin
@@ -896,7 +896,7 @@ task automatic kill_trial(toe_session s, int kind, int offset, output bit expiry
   end
 
   // Watch well past a second, backed-off expiry
-  if (kind != KILL_NONE) wait_until(expiry + 6 * TICK_CYCLES);
+  if (kind != KILL_NONE) wait_until(expiry + 6 * tick_period);
 
   // Sort what the session sent after its segment
   reset_cycle = first_event_cycle(s.index, EVT_RESET, events_from);
@@ -969,7 +969,7 @@ task automatic kill_trial(toe_session s, int kind, int offset, output bit expiry
   if (kind == KILL_NONE) begin
     for (int i = mark; i < wire_frames.size(); i++) begin
       if (wire_keys[i] != session_key(s)) continue;
-      kill_expiry_tick = (tick_at_or_before(wire_starts[i]) - tick_after(data_end, 1)) / TICK_CYCLES + 1;
+      kill_expiry_tick = (tick_at_or_before(wire_starts[i]) - tick_after(data_end, 1)) / tick_period + 1;
       env.note($sformatf("  expiry at tick %0d after the segment, first frame %0d cycles after that tick",
                          kill_expiry_tick, wire_starts[i] - tick_at_or_before(wire_starts[i])));
       break;
@@ -1163,7 +1163,7 @@ task automatic syn_sent_bad_ack_rst();
   env.own_checks[s.index] = 0;
   s.syn_frames = 1;
   s.snd_nxt    = s.iss + 1;
-  env.wait_until_established(s, 20 * TICK_CYCLES);
+  env.wait_until_established(s, 20 * tick_period);
   if (s.syn_frames < 2) env.error("the connection opened without a SYN retransmission");
   repeat (2) order_when_room(s, $urandom_range(s.eff_mss, 1));
   env.wait_quiet();
@@ -1196,7 +1196,7 @@ task automatic syn_retransmit_iss();
       env.error($sformatf("session %0d: no SYN at ISS %08x after OPEN", s.index, s.iss));
       return;
     end
-    next_wire_frame(s, index + 1, (env.globals.rto_init + 3) * TICK_CYCLES, index);
+    next_wire_frame(s, index + 1, (env.globals.rto_init + 3) * tick_period, index);
     if (index < 0) begin
       env.error($sformatf("session %0d: SYN not resent", s.index));
       return;
@@ -1272,7 +1272,7 @@ task automatic time_wait_repeated_fin();
       yl_rx_item item;
       int unsigned acks;
       bit [31:0] state;
-      wait_until(last_fin + (length - 2) * TICK_CYCLES + TICK_CYCLES / 2 - 20);
+      wait_until(last_fin + (length - 2) * tick_period + tick_period / 2 - 20);
       read_state(s, state);
       if (state[3:0] != TCP_TIME_WAIT) begin
         env.error($sformatf("session %0d left TIME_WAIT before the repeated FIN %0d", s.index, r + 1));
@@ -1284,7 +1284,7 @@ task automatic time_wait_repeated_fin();
       last_fin = item.fcs_cycle;
       s.time_wait_entry = last_fin;
       foreach (s.events[i])
-        if (s.events[i].code == EVT_CLOSED) s.events[i].raised = last_fin + (length + 1) * TICK_CYCLES;
+        if (s.events[i].code == EVT_CLOSED) s.events[i].raised = last_fin + (length + 1) * tick_period;
       env.wait_cycles(300);
       if (s.pure_acks == acks) env.error($sformatf("repeated FIN ending at cycle %0d was not acknowledged", last_fin));
       else env.note($sformatf("repeated FIN ending at cycle %0d acknowledged", last_fin));
@@ -1371,7 +1371,7 @@ task automatic probe_recheck();
     scan = mark;
     while (probes.size() < 2) begin
       int index;
-      next_wire_frame(s, scan, 12 * TICK_CYCLES, index);
+      next_wire_frame(s, scan, 12 * tick_period, index);
       if (index < 0) begin
         env.error($sformatf("session %0d: %0d window probes at zero window", s.index, probes.size()));
         return;
@@ -1430,7 +1430,7 @@ task automatic probe_recheck();
     s.snd_una = s.snd_nxt;
     s.right_edge = s.snd_una;
     mark = scan;
-    env.wait_cycles(8 * TICK_CYCLES);
+    env.wait_cycles(8 * tick_period);
     for (int i = mark; i < wire_frames.size(); i++) begin
       if (wire_keys[i] != session_key(s)) continue;
       if (wire_frames[i].flags == TCP_ACK && wire_frames[i].seq == probe_seq)
@@ -1693,7 +1693,7 @@ task automatic probe_after_window_refusal();
 
   phase("probes with nothing waiting, answered with the same window");
   start = now_cycle();
-  while (s.probes < probes + 3 && now_cycle() - start < 30 * TICK_CYCLES) @(posedge env.misc.clk);
+  while (s.probes < probes + 3 && now_cycle() - start < 30 * tick_period) @(posedge env.misc.clk);
   if (s.probes < probes + 3)
     env.error($sformatf("%0d window probes in %0d cycles after the refusal", s.probes - probes,
                         now_cycle() - start));
@@ -1703,9 +1703,9 @@ task automatic probe_after_window_refusal();
   phase("new window, probes stop and the ARM is taken");
   s.peer_window = 16'hFFFF;
   env.peer_send_ack(s);
-  env.wait_cycles(2 * TICK_CYCLES);
+  env.wait_cycles(2 * tick_period);
   probes = s.probes;
-  env.wait_cycles(20 * TICK_CYCLES);
+  env.wait_cycles(20 * tick_period);
   if (s.probes != probes)
     env.error($sformatf("%0d window probes after the window changed", s.probes - probes));
   spec_arm(s, 0, arm);

@@ -140,7 +140,7 @@ endtask
 
 // Ticks from the one after a cycle up to the expiry tick that a frame start follows
 function int rtx_tick_number(longint after, longint start);
-  return int'((tick_at_or_before(start) - tick_after(after, 1)) / TICK_CYCLES) + 1;
+  return int'((tick_at_or_before(start) - tick_after(after, 1)) / tick_period) + 1;
 endfunction
 
 // Wait for the RST of a retry-limit kill and bring the model along
@@ -193,7 +193,7 @@ task automatic rto_spec_calibrate(toe_session s);
   rtx_hold_peer(s);
   rtx_send_lone(s, 64, index);
   if (index < 0) return;
-  rtx_next_data(s, index + 1, (env.globals.rto_init + 3) * TICK_CYCLES, resend);
+  rtx_next_data(s, index + 1, (env.globals.rto_init + 3) * tick_period, resend);
   if (resend < 0) begin
     env.error($sformatf("session %0d: lone segment not resent", s.index));
     rtx_expiry_tick = env.globals.rto_init;
@@ -286,15 +286,15 @@ task automatic rto_spec_trial(toe_session s, int target, output int reached, out
     return;
   end
   first_tick  = tick_at_or_before(wire_starts[first_resend]);
-  second_tick = first_tick + 2 * env.globals.rto_init * TICK_CYCLES;
-  wait_until(second_tick + 2 * TICK_CYCLES);
+  second_tick = first_tick + 2 * env.globals.rto_init * tick_period;
+  wait_until(second_tick + 2 * tick_period);
   reached = int'(first_tick - last_word);
 
   // Sort the resends by expiry
   counts[0] = rtx_count_frames(s, mark, a_seq, 64, first_tick, second_tick);
   counts[1] = rtx_count_frames(s, mark, f_seq, f_len, first_tick, second_tick);
-  counts[2] = rtx_count_frames(s, mark, a_seq, 64, second_tick, second_tick + 2 * TICK_CYCLES);
-  counts[3] = rtx_count_frames(s, mark, f_seq, f_len, second_tick, second_tick + 2 * TICK_CYCLES);
+  counts[2] = rtx_count_frames(s, mark, a_seq, 64, second_tick, second_tick + 2 * tick_period);
+  counts[3] = rtx_count_frames(s, mark, f_seq, f_len, second_tick, second_tick + 2 * tick_period);
   others = 0;
   for (int i = mark; i < wire_frames.size(); i++)
     if (wire_keys[i] == session_key(s) && wire_frames[i].payload.size() != 0 && wire_starts[i] != frame_start &&
@@ -441,7 +441,7 @@ task automatic sequence_wrap_edges();
   phase("go-back across the wrap, then a partial ACK past 2^32");
   resent = s.rtx_frames;
   start = now_cycle();
-  while (s.rtx_frames == resent && now_cycle() - start < 8 * TICK_CYCLES) @(posedge env.misc.clk);
+  while (s.rtx_frames == resent && now_cycle() - start < 8 * tick_period) @(posedge env.misc.clk);
   if (s.rtx_frames == resent) env.error("the segment across 2^32 was not resent");
   s.peer_window = 16'hFFFF;
   item = rtx_peer_ack(s, 32'h10);
@@ -461,7 +461,7 @@ task automatic sequence_wrap_edges();
   // Wait for the head record to be resent whole
   resent = s.rtx_frames;
   start = now_cycle();
-  while (s.rtx_frames == resent && now_cycle() - start < 8 * TICK_CYCLES) @(posedge env.misc.clk);
+  while (s.rtx_frames == resent && now_cycle() - start < 8 * tick_period) @(posedge env.misc.clk);
   if (s.rtx_frames == resent) env.error("the partly acknowledged segment was not resent");
   rtx_release_peer(s);
   env.wait_quiet();
@@ -529,7 +529,7 @@ task automatic retry_limit_while_armed();
     last_resend = wire_starts[index];
     for (resends = 0; resends < limits[t]; resends++) begin
       int resend;
-      rtx_next_data(s, scan, 8 * TICK_CYCLES, resend);
+      rtx_next_data(s, scan, 8 * tick_period, resend);
       if (resend < 0) begin
         env.error($sformatf("resend %0d of %0d missing", resends + 1, limits[t]));
         break;
@@ -550,8 +550,8 @@ task automatic retry_limit_while_armed();
     env.wait_cycles(2);
     s.expect_rst = 1;
     s.expect_event(EVT_RESET, 0, now_cycle());
-    env.spec_kill(s, now_cycle(), now_cycle() + (env.globals.rto_max + 2) * TICK_CYCLES);
-    rtx_wait_kill_rst(s, scan, (env.globals.rto_max + 3) * TICK_CYCLES, rst);
+    env.spec_kill(s, now_cycle(), now_cycle() + (env.globals.rto_max + 2) * tick_period);
+    rtx_wait_kill_rst(s, scan, (env.globals.rto_max + 3) * tick_period, rst);
     if (rst < 0) continue;
     while (env.disarm_expects.size() != 0) @(posedge env.misc.clk);
     env.wait_cycles(10);
@@ -583,7 +583,7 @@ task automatic retry_limit_while_armed();
       env.error($sformatf("state register %08x after the retry limit", value));
 
     // Check the wire and the events
-    env.wait_cycles(4 * TICK_CYCLES);
+    env.wait_cycles(4 * tick_period);
     for (int i = mark; i < wire_frames.size(); i++)
       if (wire_keys[i] == session_key(s) && wire_frames[i].payload.size() == env.templates[0].length)
         env.error($sformatf("frame %s of the disarmed template sent at cycle %0d", wire_frames[i].describe(),
@@ -625,7 +625,7 @@ task automatic rtx_backoff_run(toe_session s, int unsigned length, output int rs
   line = "";
   for (int k = 0; k <= env.globals.retry_limit; k++) begin
     int next;
-    next_wire_frame(s, scan, (env.globals.rto_max + 3) * TICK_CYCLES, next);
+    next_wire_frame(s, scan, (env.globals.rto_max + 3) * tick_period, next);
     if (next < 0) begin
       env.error($sformatf("expiry %0d of session %0d: no frame", k + 1, s.index));
       return;
@@ -681,7 +681,7 @@ task automatic rtx_fin_retry_limit(toe_session s, bit data_acked);
   // Close and follow the FIN up to the RST
   s.expect_event(EVT_RESET, 0, now_cycle());
   env.close_session(s);
-  rtx_wait_kill_rst(s, mark, 20 * TICK_CYCLES, rst);
+  rtx_wait_kill_rst(s, mark, 20 * tick_period, rst);
   fins = 0;
   resends = 0;
   for (int i = index + 1; i < wire_frames.size(); i++) begin
@@ -767,7 +767,7 @@ task automatic reopen_after_retry_limit();
   rtx_wait_sent(s);
   s.expect_rst = 1;
   s.expect_event(EVT_RESET, 0, now_cycle());
-  rtx_wait_kill_rst(s, mark, 20 * TICK_CYCLES, rst);
+  rtx_wait_kill_rst(s, mark, 20 * tick_period, rst);
   rtx_settle_killed(s);
   if (count_events(s.index, EVT_RETRANSMIT, events_from) != 2)
     env.error($sformatf("%0d RETRANSMIT events before the reset, RETRY_LIMIT 2",
@@ -851,7 +851,7 @@ task automatic probe_answer_at_snd_una();
   frames_before = s.data_frames;
   env.queue_order(s.index, 200);
   start = now_cycle();
-  while (s.probes - probes_before < 4 && now_cycle() - start < 60 * TICK_CYCLES) @(posedge env.misc.clk);
+  while (s.probes - probes_before < 4 && now_cycle() - start < 60 * tick_period) @(posedge env.misc.clk);
   if (s.probes - probes_before < 4) env.error($sformatf("%0d probes in 60 ticks", s.probes - probes_before));
   for (int i = mark; i < wire_frames.size(); i++)
     if (wire_keys[i] == session_key(s) && probe_frame(s, wire_frames[i]))
@@ -864,7 +864,7 @@ task automatic probe_answer_at_snd_una();
     int ticks;
     expected = env.globals.rto_init << i;
     if (expected > env.globals.rto_max) expected = env.globals.rto_max;
-    ticks = int'((probe_ticks[i] - probe_ticks[i-1]) / TICK_CYCLES);
+    ticks = int'((probe_ticks[i] - probe_ticks[i-1]) / tick_period);
     line = {line, $sformatf(" %0d", ticks)};
     if (ticks != expected && ticks != expected + 1)
       env.error($sformatf("probe %0d came %0d ticks after probe %0d, timeout %0d", i + 1, ticks, i, expected));
@@ -876,7 +876,7 @@ task automatic probe_answer_at_snd_una();
   phase("the answer to the next probe opens the window");
   s.peer_window = 16'hFFFF;
   start = now_cycle();
-  while (s.data_frames == frames_before && now_cycle() - start < 20 * TICK_CYCLES) @(posedge env.misc.clk);
+  while (s.data_frames == frames_before && now_cycle() - start < 20 * tick_period) @(posedge env.misc.clk);
   if (s.data_frames == frames_before) env.error("no data after the probe answer opened the window");
   env.wait_quiet();
 
@@ -968,7 +968,7 @@ task automatic room_go_back(toe_session s);
   live   = s.segments.size() - env.first_live(s);
   resent = s.rtx_frames;
   start  = now_cycle();
-  while (s.rtx_frames < resent + live && now_cycle() - start < 12 * TICK_CYCLES) @(posedge env.misc.clk);
+  while (s.rtx_frames < resent + live && now_cycle() - start < 12 * tick_period) @(posedge env.misc.clk);
   if (s.rtx_frames < resent + live)
     env.error($sformatf("go-back resent %0d of %0d segments", s.rtx_frames - resent, live));
   rtx_release_peer(s);
@@ -1069,9 +1069,9 @@ task automatic lost_rst_after_abort();
     else f = env.peer_frame(s, TCP_ACK, old_seq, old_ack);
     item = env.send_frame(f, -1, RX_NO_MATCH);
     env.rx_drop_expect[RXDROP_NO_MATCH]++;
-    env.wait_cycles(2 * TICK_CYCLES);
+    env.wait_cycles(2 * tick_period);
   end
-  env.wait_cycles(8 * TICK_CYCLES);
+  env.wait_cycles(8 * tick_period);
   rsts = 0;
   for (int i = mark; i < wire_frames.size(); i++) begin
     if (wire_keys[i] != session_key(s)) continue;
@@ -1105,7 +1105,7 @@ task automatic lost_rst_after_abort();
                         wire_frames[index].describe(), old_ack));
 
   // Answer the SYN sent again
-  next_wire_frame(s, index + 1, (env.globals.rto_init + 3) * TICK_CYCLES, index);
+  next_wire_frame(s, index + 1, (env.globals.rto_init + 3) * tick_period, index);
   if (index < 0 || wire_frames[index].flags != TCP_SYN || wire_frames[index].seq != s.iss) begin
     env.error($sformatf("after the RST, %s, expected the SYN again", (index < 0) ? "nothing" :
                         wire_frames[index].describe()));
@@ -1195,7 +1195,7 @@ task automatic rto_lone_expiry(toe_session s, string when);
   rtx_hold_peer(s);
   rtx_send_lone(s, 64, index);
   if (index < 0) return;
-  rtx_next_data(s, index + 1, (env.globals.rto_max + 4) * TICK_CYCLES, resend);
+  rtx_next_data(s, index + 1, (env.globals.rto_max + 4) * tick_period, resend);
   if (resend < 0) begin
     env.error($sformatf("%s: no resend", when));
   end else begin
@@ -1550,7 +1550,7 @@ task automatic dr7_calibrate(toe_session s, output int ticks);
   if (index < 0) return;
   s.expect_rst = 1;
   s.expect_event(EVT_RESET, 0, now_cycle());
-  rtx_wait_kill_rst(s, index + 1, (env.globals.rto_init + 3) * TICK_CYCLES, rst);
+  rtx_wait_kill_rst(s, index + 1, (env.globals.rto_init + 3) * tick_period, rst);
   if (rst >= 0) begin
     ticks = rtx_tick_number(wire_ends[index], wire_starts[rst]);
     if (ticks != env.globals.rto_init && ticks != env.globals.rto_init + 1)
@@ -1614,7 +1614,7 @@ task automatic dr7_check_kill(toe_session s, int mark, int events_from, int disa
   if (value != una) env.error($sformatf("SND_UNA %08x after the kill, %08x before the frame", value, una));
 
   // Count the whole frames of the template
-  env.wait_cycles(2 * TICK_CYCLES);
+  env.wait_cycles(2 * tick_period);
   whole = 0;
   for (int i = mark; i < wire_frames.size(); i++)
     if (wire_keys[i] == session_key(s) && wire_frames[i].payload.size() == env.templates[0].length) whole++;
@@ -1955,7 +1955,7 @@ task automatic fin_probe_trial(toe_session s, toe_session other, int unsigned le
   scan = mark;
   while (probes.size() < 2) begin
     int index;
-    next_wire_frame(s, scan, (env.globals.rto_max + 2) * TICK_CYCLES, index);
+    next_wire_frame(s, scan, (env.globals.rto_max + 2) * tick_period, index);
     if (index < 0) begin
       send_fail($sformatf("session %0d: %0d window probes after the ARM refusal", s.index, probes.size()));
       return;
@@ -1964,7 +1964,7 @@ task automatic fin_probe_trial(toe_session s, toe_session other, int unsigned le
     if (probe_frame(s, wire_frames[index])) probes.push_back(wire_starts[index]);
   end
   period = tick_at_or_before(probes[1]) - tick_at_or_before(probes[0]);
-  if (period != env.globals.rto_max * TICK_CYCLES) begin
+  if (period != env.globals.rto_max * tick_period) begin
     send_fail($sformatf("session %0d: probes at cycles %0d and %0d are %0d cycles of ticks apart, RTO_MAX %0d",
                         s.index, probes[0], probes[1], period, env.globals.rto_max));
     return;
@@ -2406,7 +2406,7 @@ task automatic fin_after_go_back();
 
   rtx_start_monitors();
   rtx_start_beat_monitor();
-  if (TICK_CYCLES != 64) env.error($sformatf("the case is set for a tick every 64 cycles, not %0d", TICK_CYCLES));
+  if (tick_period != 64) env.error($sformatf("the case is set for a tick every 64 cycles, not %0d", tick_period));
   env.orders.gap_percent = 0;
   rtx_timers(30, 60, 10);
   closing = env.sessions[0];
@@ -2415,7 +2415,7 @@ task automatic fin_after_go_back();
   phase("open sessions 0 and 1 with an effective MSS of 1460, the test as their peer");
   rtx_open_silent(other, 1460);
   rtx_open_silent(closing, 1460);
-  env.wait_cycles(2 * TICK_CYCLES);
+  env.wait_cycles(2 * tick_period);
 
   // Queue the four packets back to back, the first beat RTX_CASE_FIRST_BEAT cycles after a tick
   phase("packets of sessions 1 and 0 interleaved to a silent peer, CLOSE of session 0 after its second");
@@ -2440,17 +2440,17 @@ task automatic fin_after_go_back();
 
   // Let session 0 expire three times, with the go-back of session 1 ahead of each
   phase("expiries of both sessions");
-  limit = now_cycle() + (env.globals.rto_init + 2 * env.globals.rto_max + 8) * TICK_CYCLES;
+  limit = now_cycle() + (env.globals.rto_init + 2 * env.globals.rto_max + 8) * tick_period;
   while (count_events(closing.index, EVT_RETRANSMIT, events_from) < 3 && now_cycle() < limit)
     @(posedge env.misc.clk);
-  wait_until(now_cycle() + RTX_GO_BACK_TICKS * TICK_CYCLES);
+  wait_until(now_cycle() + RTX_GO_BACK_TICKS * tick_period);
   stop_cycle = now_cycle();
   for (int i = mark; i < wire_frames.size(); i++)
     if (wire_keys[i] inside {session_key(closing), session_key(other)})
       env.note($sformatf("  +%0d %s", wire_starts[i] - reference, wire_frames[i].describe()));
-  rtx_check_go_backs(other, mark, events_from, 0, stop_cycle, RTX_GO_BACK_TICKS * TICK_CYCLES, "session 1", 1,
+  rtx_check_go_backs(other, mark, events_from, 0, stop_cycle, RTX_GO_BACK_TICKS * tick_period, "session 1", 1,
                      backs[1], owed[1], early[1]);
-  rtx_check_go_backs(closing, mark, events_from, 1, stop_cycle, RTX_GO_BACK_TICKS * TICK_CYCLES, "session 0", 1,
+  rtx_check_go_backs(closing, mark, events_from, 1, stop_cycle, RTX_GO_BACK_TICKS * tick_period, "session 0", 1,
                      backs[0], owed[0], early[0]);
   env.note($sformatf("session 0: %0d go-backs, %0d owed the FIN, %0d resent it early; session 1: %0d go-backs", backs[0],
                      owed[0], early[0], backs[1]));
@@ -2563,7 +2563,7 @@ task automatic rtx_fin_trial(int trial, output int owed, output int early, outpu
                   b_closes ? $sformatf(" and closes %0d cycles after the last", b_close) : string'("")));
 
   // Send the packets from a random tick phase, and close alongside
-  wait_until(tick_after(now_cycle(), 1) + $urandom_range(TICK_CYCLES - 1));
+  wait_until(tick_after(now_cycle(), 1) + $urandom_range(tick_period - 1));
   mark        = wire_frames.size();
   events_from = event_codes.size();
   a_queued    = 0;
@@ -2571,7 +2571,7 @@ task automatic rtx_fin_trial(int trial, output int owed, output int early, outpu
   fork
     begin
       foreach (owners[i]) begin
-        env.wait_cycles(($urandom_range(3) == 0) ? $urandom_range(3 * TICK_CYCLES) : $urandom_range(40));
+        env.wait_cycles(($urandom_range(3) == 0) ? $urandom_range(3 * tick_period) : $urandom_range(40));
         env.queue_order(owners[i], lengths[i]);
         while (env.orders.pending.num() != 0 || env.orders.busy) @(posedge env.misc.clk);
         if (i == a_last) a_queued = 1;
@@ -2594,7 +2594,7 @@ task automatic rtx_fin_trial(int trial, output int owed, output int early, outpu
                         b.segments.size(), a_lengths.size(), b_lengths.size()));
 
   // Wait for the first expiry of each session and the go-backs after the later one
-  limit = now_cycle() + (env.globals.rto_init + 8) * TICK_CYCLES;
+  limit = now_cycle() + (env.globals.rto_init + 8) * tick_period;
   while ((first_event_cycle(a.index, EVT_RETRANSMIT, events_from) < 0 ||
           first_event_cycle(b.index, EVT_RETRANSMIT, events_from) < 0) && now_cycle() < limit)
     @(posedge env.misc.clk);
@@ -2602,11 +2602,11 @@ task automatic rtx_fin_trial(int trial, output int owed, output int early, outpu
   if (first_event_cycle(a.index, EVT_RETRANSMIT, events_from) < 0 ||
       first_event_cycle(b.index, EVT_RETRANSMIT, events_from) < 0)
     env.error($sformatf("trial %0d: no expiry of both sessions by cycle %0d", trial, limit));
-  wait_until(tick_at_or_before(both_seen) + RTX_GO_BACK_TICKS * TICK_CYCLES);
+  wait_until(tick_at_or_before(both_seen) + RTX_GO_BACK_TICKS * tick_period);
   stop_cycle = now_cycle();
-  rtx_check_go_backs(a, mark, events_from, 1, stop_cycle, RTX_GO_BACK_TICKS * TICK_CYCLES, tags[0], 1, backs[0],
+  rtx_check_go_backs(a, mark, events_from, 1, stop_cycle, RTX_GO_BACK_TICKS * tick_period, tags[0], 1, backs[0],
                      counts[0], late[0]);
-  rtx_check_go_backs(b, mark, events_from, b_closes, stop_cycle, RTX_GO_BACK_TICKS * TICK_CYCLES, tags[1], 1,
+  rtx_check_go_backs(b, mark, events_from, b_closes, stop_cycle, RTX_GO_BACK_TICKS * tick_period, tags[1], 1,
                      backs[1], counts[1], late[1]);
   owed  = counts[0] + counts[1];
   early = late[0] + late[1];

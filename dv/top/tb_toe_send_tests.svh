@@ -258,7 +258,7 @@ task automatic syn_ack_at_rto_tick();
   phase("expiry tick of an unanswered SYN");
   send_open_syn(s, syn);
   if (syn < 0) return;
-  next_wire_frame(s, syn + 1, (env.globals.rto_init + 3) * TICK_CYCLES, resend);
+  next_wire_frame(s, syn + 1, (env.globals.rto_init + 3) * tick_period, resend);
   if (resend < 0 || wire_frames[resend].flags != TCP_SYN || wire_frames[resend].seq != s.iss) begin
     send_fail($sformatf("session %0d: SYN not resent at ISS %08x after RTO_INIT %0d ticks", s.index, s.iss,
                         env.globals.rto_init));
@@ -267,7 +267,7 @@ task automatic syn_ack_at_rto_tick();
   expiry_tick = rtx_tick_number(wire_ends[syn], wire_starts[resend]);
   phase_ref   = int'(wire_ends[syn] - tick_at_or_before(wire_ends[syn]));
   env.note($sformatf("SYN ends %0d cycles after a tick, resent after tick %0d from its end", phase_ref, expiry_tick));
-  if (phase_ref < 15 || phase_ref > TICK_CYCLES - 15)
+  if (phase_ref < 15 || phase_ref > tick_period - 15)
     send_fail($sformatf("SYN ends %0d cycles after a tick, too close to a tick to count its expiry", phase_ref));
   if (expiry_tick != env.globals.rto_init && expiry_tick != env.globals.rto_init + 1)
     send_fail($sformatf("SYN resent after tick %0d, RTO_INIT %0d", expiry_tick, env.globals.rto_init));
@@ -276,7 +276,7 @@ task automatic syn_ack_at_rto_tick();
   s.expect_event(EVT_ESTABLISHED, 0, now_cycle());
   rtx_wait_fcs(item);
   latency = int'(item.fcs_cycle - handed);
-  send_watch_handshake(s, resend, item.fcs_cycle + 4 * TICK_CYCLES, item.fcs_cycle, "calibration", syns);
+  send_watch_handshake(s, resend, item.fcs_cycle + 4 * tick_period, item.fcs_cycle, "calibration", syns);
   send_hand_over(s, syns + 1, item.fcs_cycle);
   order_when_room(s, $urandom_range(s.eff_mss, 1));
 
@@ -297,7 +297,7 @@ task automatic syn_ack_at_rto_tick();
     send_open_syn(s, syn);
     if (syn < 0) return;
     phase_now = int'(wire_ends[syn] - tick_at_or_before(wire_ends[syn]));
-    if (phase_now < 15 || phase_now > TICK_CYCLES - 15)
+    if (phase_now < 15 || phase_now > tick_period - 15)
       send_fail($sformatf("session %0d: SYN ends %0d cycles after a tick, too close to a tick to count its expiry",
                           s.index, phase_now));
     tick = tick_after(wire_ends[syn], expiry_tick);
@@ -313,7 +313,7 @@ task automatic syn_ack_at_rto_tick();
                     s.index, phase_now, achieved, tick);
     phase(tag);
     placed[achieved] = placed.exists(achieved) ? placed[achieved] + 1 : 1;
-    send_watch_handshake(s, syn, item.fcs_cycle + 4 * TICK_CYCLES, item.fcs_cycle, tag, syns);
+    send_watch_handshake(s, syn, item.fcs_cycle + 4 * tick_period, item.fcs_cycle, tag, syns);
     send_hand_over(s, syns, item.fcs_cycle);
     order_when_room(s, $urandom_range(s.eff_mss, 1));
 
@@ -665,7 +665,7 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
     started = 0;
     foreach (busy[i]) if (first_event_cycle(busy[i].index, EVT_RETRANSMIT, events_from) >= 0) started++;
     if (started != 0) break;
-    if (now_cycle() - from > (env.globals.rto_init + 30) * TICK_CYCLES) begin
+    if (now_cycle() - from > (env.globals.rto_init + 30) * tick_period) begin
       send_fail("no busy session started a go-back");
       return;
     end
@@ -678,7 +678,7 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
   // Expiry of the lost FIN, handled once its RETRANSMIT event is out
   from = now_cycle();
   while (first_event_cycle(f.index, EVT_RETRANSMIT, events_from) < 0 &&
-         now_cycle() - from < (env.globals.rto_init + 3) * TICK_CYCLES)
+         now_cycle() - from < (env.globals.rto_init + 3) * tick_period)
     @(posedge env.misc.clk);
   expiry_event = first_event_cycle(f.index, EVT_RETRANSMIT, events_from);
   if (expiry_event < 0) begin
@@ -734,7 +734,7 @@ task automatic send_fin_trial(toe_session f, toe_session busy[$], int delay, bit
   // Wait for the CLOSED event of TIME_WAIT's end
   earliest_end = tick_after(peer_fin, env.globals.time_wait);
   while (first_event_cycle(f.index, EVT_CLOSED, events_from) < 0 &&
-         now_cycle() < peer_fin + (env.globals.time_wait + 3) * TICK_CYCLES)
+         now_cycle() < peer_fin + (env.globals.time_wait + 3) * tick_period)
     @(posedge env.misc.clk);
   closed = first_event_cycle(f.index, EVT_CLOSED, events_from);
   if (closed < 0) begin

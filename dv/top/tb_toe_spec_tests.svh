@@ -380,7 +380,7 @@ task automatic spec_busy_port_commit();
     end
     spec_edge(at);
     void'(spec_bind_all(s.index, env.templates[round % 2], at + 1));
-    env.wait_cycles(2 * TICK_CYCLES + 10);
+    env.wait_cycles(2 * tick_period + 10);
 
     // Commit in the cycle a longest frame's /T/ is due, when the next frame is already granted
     long_start = -1;
@@ -947,9 +947,9 @@ task automatic spec_kill_with_armed_frame();
     // The second expiry resets the session: RST, RESET, disarm
     s.expect_rst = 1;
     s.expect_event(EVT_RESET, 0, now_cycle());
-    env.spec_kill(s, now_cycle(), now_cycle() + (env.globals.rto_max + 2) * TICK_CYCLES);
+    env.spec_kill(s, now_cycle(), now_cycle() + (env.globals.rto_max + 2) * tick_period);
     start = now_cycle();
-    while (s.expect_rst && now_cycle() - start < 20 * TICK_CYCLES) @(posedge env.misc.clk);
+    while (s.expect_rst && now_cycle() - start < 20 * tick_period) @(posedge env.misc.clk);
     if (s.expect_rst) env.error("no RST at the retry limit");
     s.state = TCP_CLOSED;
     s.ack_policy = ACK_AT_ONCE;
@@ -980,7 +980,7 @@ task automatic spec_close_with_armed_frame();
 
   phase("reservation lapses, other frames go out, then CLOSE");
   spec_arm(s, 0, arm);
-  env.wait_cycles(3 * TICK_CYCLES);
+  env.wait_cycles(3 * tick_period);
   foreach (others[i]) env.queue_order(others[i], $urandom_range(400, 1));
   env.wait_cycles(100);
   env.close_session(s);
@@ -2090,7 +2090,7 @@ task automatic spec_ack_beyond_spec_frame();
     spec_wait_idle();
     resent = s.rtx_frames;
     at = now_cycle();
-    while (s.rtx_frames == resent && now_cycle() - at < 20 * TICK_CYCLES) @(posedge env.misc.clk);
+    while (s.rtx_frames == resent && now_cycle() - at < 20 * tick_period) @(posedge env.misc.clk);
     if (s.rtx_frames == resent) env.error("the speculative segment was never resent");
     s.peer_silent = 0;
     s.ack_policy  = ACK_AT_ONCE;

@@ -609,10 +609,10 @@ package tb_toe_test_pkg;
       phase("order at zero window, two probes answered with zero");
       env.queue_order(s.index, $urandom_range(s.eff_mss, 1));
       start = now_cycle();
-      while (s.probes < 2 && now_cycle() - start < 20 * TICK_CYCLES) @(posedge env.misc.clk);
-      if (s.probes < 2) env.error($sformatf("%0d window probes in %0d cycles", s.probes, 20 * TICK_CYCLES));
+      while (s.probes < 2 && now_cycle() - start < 20 * tick_period) @(posedge env.misc.clk);
+      if (s.probes < 2) env.error($sformatf("%0d window probes in %0d cycles", s.probes, 20 * tick_period));
       s.peer_window = 16'hFFFF;
-      env.wait_quiet(30 * TICK_CYCLES);
+      env.wait_quiet(30 * tick_period);
 
       phase("zero window again, opened by an unsolicited update");
       s.peer_window = 0;
@@ -620,10 +620,10 @@ package tb_toe_test_pkg;
       env.wait_cycles(50);
       s.answer_probes = 0;
       env.queue_order(s.index, $urandom_range(s.eff_mss, 1));
-      env.wait_cycles(5 * TICK_CYCLES);
+      env.wait_cycles(5 * tick_period);
       s.peer_window = 16'hFFFF;
       env.peer_send_ack(s);
-      env.wait_quiet(30 * TICK_CYCLES);
+      env.wait_quiet(30 * tick_period);
       env.note($sformatf("%0d probes, %0d data frames, %0d resends, %0d RETRANSMIT events", s.probes,
                          s.data_frames, s.rtx_frames, s.rtx_events));
       if (s.rtx_frames != 0) env.error("data resent while the window was closed");
