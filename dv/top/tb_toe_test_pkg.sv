@@ -50,6 +50,7 @@ package tb_toe_test_pkg;
           if (!found) run_ack_test(name, found);
           if (!found) run_hold_test(name, found);
           if (!found) run_send_test(name, found);
+          if (!found) run_fin_test(name, found);
           if (!found) env.error({"unknown test ", name});
         end
       endcase
@@ -866,5 +867,8 @@ package tb_toe_test_pkg;
 
     // Send port tests
     `include "tb_toe_send_tests.svh"
+
+    // FIN and window probe order tests
+    `include "tb_toe_fin_tests.svh"
   endclass
 endpackage
