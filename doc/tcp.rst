@@ -561,21 +561,23 @@ incremented, the timer is set again with the doubled value (capped at
 a go-back retransmission starts: in SYN_SENT the SYN is sent again, and in a
 synchronized state every outstanding segment from the head record up to
 ``snd_nxt`` is sent again whole, in order, followed by the FIN when it has
-been sent and is not yet acknowledged. A segment that an ACK covers wholly is
-skipped, or withdrawn while its resend waits to start, unless the resend
-starts within two cycles of the ACK's update of ``snd_una`` (see :doc:`tx`,
-Recheck). If no resend of the go-back has been granted by then, the go-back
-ends there, because that ACK restarted the timer, and the next expiry resends
-whatever is still outstanding. The FIN is resent only by a go-back that
-reaches its last segment, once that segment has been handed to the scheduler
-or found acknowledged and no retransmission of the session is in progress, so
-a go-back that an ACK ends early resends no FIN. A go-back still waiting
-behind the walk of another session is not ended by an ACK that covers what it
-had outstanding. It starts later and resends whatever is outstanding then. Once ``snd_una`` =
-``snd_nxt``, a running go-back ends within 3 cycles per remaining record, and
-the retransmission is no longer in progress when the last granted resend has
-passed its commit point. Retransmissions carry the current ``rcv_nxt``, are
-not held back by the peer window and never move ``snd_nxt``. With
+been sent and is not yet acknowledged. A segment that an ACK covers wholly
+before the go-back reaches it is skipped. A resend that waits to start when
+an ACK covers it is withdrawn, unless it starts within two cycles of the
+ACK's update of ``snd_una`` (see :doc:`tx`, Recheck). If no resend of the
+go-back has started before such a withdrawal, the go-back ends there without
+its FIN, because that ACK restarted the timer, and the next expiry resends
+whatever is still outstanding. Otherwise the FIN is resent once the go-back
+has handed its last segment to the scheduler, skipped it or withdrawn it, and
+no retransmission of the session is in progress. A go-back with no segment to
+resend, only the FIN, ends at once and does not wait for the walk of another
+session. A go-back still waiting behind the walk of another session is not
+ended by an ACK that covers what it had outstanding. It starts later and
+resends whatever is outstanding then. Once ``snd_una`` = ``snd_nxt``, a
+running go-back ends within 3 cycles per remaining record, and the
+retransmission is no longer in progress when the last resend that started
+has passed its commit point. Retransmissions carry the current ``rcv_nxt``,
+are not held back by the peer window and never move ``snd_nxt``. With
 ``RETRY_LIMIT`` = 0 the first expiry kills the session.
 
 The probe timer runs while nothing is outstanding (``snd_una`` = ``snd_nxt``)

@@ -276,16 +276,25 @@ Each line is a failing case, a missed target or a feature not yet built.
   (`dv/top/tcp_analysis_allowed.txt`).
 - The lossy-peer tests fail on seed offsets that `make test` does not run.
   Each of `peer_lossy_a`, `_b` and `_c` was run at the 39 offsets 401 to 413,
-  502 to 514 and 603 to 615, and 21 of the 117 runs fail: an ORDER_DROPPED
-  event with reason ROOM where the session model expects none (a 504, a 513,
-  b 404, b 610, c 510, c 513), a resend that the model sees before any RTO or
-  third duplicate ACK (b 405, b 412, b 510, b 609, b 611, c 614), no
-  speculative frame (a 507, c 406, c 506, c 612), five RETRANSMIT events for
-  three retransmission episodes (a 612), the capture flag partial_ack, not
-  listed for these tests (c 410, c 502, c 507), and a sent frame that tshark
-  decodes as a malformed S101 message on port 9000 although its FCS and TCP
-  checksum are correct (c 514). None has been diagnosed, so it is not known whether the engine or the model is
-  wrong.
+  502 to 514 and 603 to 615, and 21 of the 117 runs fail, with identical logs
+  and captures before and after the FIN and probe requests were tied to the
+  go-back. Read from the logs, the captures and the specification, 20 are
+  faults of the test side: the session model expects order room as soon as
+  an ACK ends, while a resend on the wire or a running walk still holds the
+  head record (a 504, a 513, b 404, b 610, c 510, c 513); it never clears the
+  duplicate ACK count at an RTO expiry (b 412, b 609) and keeps a fast
+  retransmit allowance that no resend used (b 611); it measures an RTO from
+  the first send of a segment, not from the last ACK, for a go-back that
+  waited behind another session's walk (b 405, b 510); it expects a resend
+  for every RETRANSMIT event (a 612); the random strategy issues no request
+  (a 507, c 406, c 506, c 612); the test's allowed capture flags lack
+  partial_ack (c 410, c 502, c 507); and tshark decodes a 7-byte order payload
+  on port 9000 as a malformed S101 message (c 514). In c 614 an ACK reaches
+  the session in the cycle of its RTO expiry, the go-back skips the covered
+  segments and resends the next one, which `doc/rtx.rst` gives and the
+  sentence of `doc/tcp.rst` that ends a go-back at that ACK does not. Run
+  a 513 also sends a pure ACK 5 cycles past the session model's deadline,
+  after an ACK that covered a whole go-back, which has not been diagnosed.
 - The scoreboard excuses a pure ACK that repeats the last ACK with nothing
   owed if the session holds an ACK credit, and a credit is left by most
   pure ACKs that answer a segment on a busy port and never expires
