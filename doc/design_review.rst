@@ -8,7 +8,10 @@ the take record were reviewed by a reader who had no part in them, from the
 documents with the RTL at hand and without simulation (C-49 to C-51). The
 request check at the scheduler's decision was reviewed from the RTL of the
 transmit path and its feeders, read in full, with scratch simulations of the
-cases found (C-52, C-53). Each
+cases found (C-52, C-53). The FIN resend and probe requests were checked
+against the go-back walk and the scheduler by reading ``yl_tcp_state``,
+``yl_tcp_event``, ``yl_rtx_timers`` and ``yl_tx_sched`` in full, with scratch
+top-level simulations of the cases found (C-55 to C-58). Each
 finding below is a failing case that was worked through the plan or the RTL,
 with the fix that was made and the test or run that covers it. Rows marked
 *open* are in the known-issues list of the README.
@@ -630,16 +633,66 @@ Code review
    * - C-53
      - A probe timer expiry applied before the note of the session's FIN
        keeps the probe requested while a receive event of the session holds
-       the FIN's note back, because the probe request reads the state, which
-       becomes FIN_WAIT_1 only with that note. A probe then follows the FIN.
+       the FIN's injection back, because the probe request reads the state,
+       which becomes FIN_WAIT_1 only with that injection. A probe then
+       follows the FIN.
      - protocol violation, low
-     - *open*. The probe request is not gated by the FIN sent flag.
-     - none (seen in scratch runs of the state unit and the scheduler)
+     - The probe request needs the FIN sent flag clear and ``snd_nxt`` =
+       ``snd_una`` (see C-56).
+     - ``top/no_probe_after_fin``, ``unit/tcp_state``
+       ``probe_after_fin_note``
    * - C-54
      - The top-level scoreboard excuses one repeated pure ACK with nothing
        owed for every ACK credit of the session, and the credits left by
        pure ACKs that answer a segment on a busy port never expire, so a
        random test passes with such a frame.
      - check gap
+     - *open*.
+     - none
+   * - C-55
+     - The RTO injection raised the FIN resend at once, apart from the
+       go-back walk, and the scheduler served it while the go-back waited
+       behind another session's walk, between two offers of its own walk, or
+       once the control class had aged. The FIN left ahead of the segments,
+       and a peer that takes segments in order drops it. An ACK that ended
+       the go-back early let the FIN go ahead of a segment still
+       outstanding, an ACK that discarded the injection left a go-back
+       without its FIN, and a first FIN sent while the go-back waited was
+       not resent after it.
+     - protocol violation, medium (the close needs another timeout)
+     - ``yl_rtx_timers`` reports on ``back_done`` each go-back that reaches
+       its last segment, and ``yl_tcp_state`` raises the FIN resend from it
+       and holds it while ``rtx_busy`` is high. A go-back with no sent record
+       ends at once.
+     - ``top/fin_after_go_back``, ``top/fin_after_go_back_random``,
+       ``top/fin_after_waiting_go_back``,
+       ``top/fin_after_partial_ack_go_back``,
+       ``top/fin_not_ahead_after_early_end``,
+       ``top/fin_only_resend_not_stalled``, ``unit/tcp_state``
+       ``fin_resend_after_back_done`` and ``fin_resend_held_by_rtx``
+   * - C-56
+     - A probe request that passed its check stayed owed after a data
+       segment of the session was sent, so a probe with ``snd_una - 1``
+       left while data was outstanding.
+     - protocol violation, low
+     - An owed probe is withdrawn while ``snd_nxt`` differs from
+       ``snd_una``, and the request needs the two equal.
+     - ``top/no_probe_with_data_outstanding``, ``unit/tcp_state``
+       ``probe_dropped_by_data``
+   * - C-57
+     - One walk engine serves the go-backs of every session in turn. A
+       session whose offered resend is not eligible because a speculative
+       frame of the session is armed holds the engine until COMMIT, CANCEL
+       or a kill, so the go-backs of every other session wait as long, and
+       nothing in the block bounds that wait.
+     - bounded latency, medium
+     - *open*. A go-back with only the FIN to resend no longer waits.
+     - ``top/fin_only_resend_not_stalled`` (the FIN-only case)
+   * - C-58
+     - With ``RTO_MAX`` shorter than a go-back of the session, the next
+       expiry can start a go-back before the FIN of the last one is decided,
+       and the FIN resend then waits for that go-back as well, up to the
+       retry limit.
+     - protocol weakness, low (needs a timeout shorter than a go-back)
      - *open*.
      - none

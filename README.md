@@ -276,10 +276,9 @@ Each line is a failing case, a missed target or a feature not yet built.
   (`dv/top/tcp_analysis_allowed.txt`).
 - The lossy-peer tests fail on seed offsets that `make test` does not run.
   Each of `peer_lossy_a`, `_b` and `_c` was run at the 39 offsets 401 to 413,
-  502 to 514 and 603 to 615, and 21 of the 117 runs fail, with identical logs
-  and captures before and after the FIN and probe requests were tied to the
-  go-back. Read from the logs, the captures and the specification, 20 are
-  faults of the test side: the session model expects order room as soon as
+  502 to 514 and 603 to 615, and 21 of the 117 runs fail (commit 9a1d604).
+  Read from the logs, the captures and the specification, the first error of
+  each is a fault of the test side: the session model expects order room as soon as
   an ACK ends, while a resend on the wire or a running walk still holds the
   head record (a 504, a 513, b 404, b 610, c 510, c 513); it never clears the
   duplicate ACK count at an RTO expiry (b 412, b 609) and keeps a fast
@@ -289,12 +288,12 @@ Each line is a failing case, a missed target or a feature not yet built.
   for every RETRANSMIT event (a 612); the random strategy issues no request
   (a 507, c 406, c 506, c 612); the test's allowed capture flags lack
   partial_ack (c 410, c 502, c 507); and tshark decodes a 7-byte order payload
-  on port 9000 as a malformed S101 message (c 514). In c 614 an ACK reaches
-  the session in the cycle of its RTO expiry, the go-back skips the covered
-  segments and resends the next one, which `doc/rtx.rst` gives and the
-  sentence of `doc/tcp.rst` that ends a go-back at that ACK does not. Run
-  a 513 also sends a pure ACK 5 cycles past the session model's deadline,
-  after an ACK that covered a whole go-back, which has not been diagnosed.
+  on port 9000 as a malformed S101 message (c 514). In c 614 the model
+  ends a go-back at an ACK that reached the session in the cycle of its RTO
+  expiry, while the engine skips the covered segments and resends the next
+  one, as `doc/tcp.rst` gives. Run a 513 also sends a pure ACK 5 cycles past
+  the session model's deadline, after an ACK that covered a whole go-back,
+  which has not been diagnosed.
 - The scoreboard excuses a pure ACK that repeats the last ACK with nothing
   owed if the session holds an ACK credit, and a credit is left by most
   pure ACKs that answer a segment on a busy port and never expires
@@ -308,14 +307,20 @@ Each line is a failing case, a missed target or a feature not yet built.
   between three cycles after the earliest tick that can end TIME_WAIT and
   three cycles after the CLOSED event, so a pure ACK sent from a CLOSED
   session in that window passes the test.
-- A window probe can leave after the session's FIN. The probe request of
-  `yl_tcp_state` reads the session state, which becomes FIN_WAIT_1 only when
-  the FIN's note is applied, and that waits while a receive event of the
-  session is in the pipeline. A probe timer expiry applied before the FIN's
-  note then keeps the probe requested for as long as a peer segment holds
-  the note back, and a probe with sequence `snd_una - 1` can follow the FIN
-  (review finding C-53). This was found by reading the RTL and seen in
-  scratch runs of the state unit and the scheduler, not in a top-level test.
+- One walk engine serves the go-backs of every session in turn, and a
+  session whose offered resend waits because a speculative frame of the
+  session is armed holds it until COMMIT, CANCEL or a kill. The go-backs of
+  every other session wait as long, and nothing in the block bounds that
+  wait (review finding C-57). A go-back with only the FIN to resend does not
+  wait.
+- With `RTO_MAX` shorter than a go-back of the session, the next expiry can
+  start a go-back before the FIN of the last one is decided, and the FIN
+  resend then waits for that go-back too, up to the retry limit (review
+  finding C-58).
+- The scoreboard reports a window probe while the next segment fits the
+  window even when an ARM refused with `REFUSE_WINDOW` still stands, which
+  `doc/tcp.rst` allows, so `top/no_probe_with_data_outstanding` sweeps its
+  orders only up to 15 cycles before the probe expiry.
 - In SYN_SENT, a second unacceptable ACK whose event is applied in the
   cycle of the RST answer's decision or the cycle before gets no RST of its
   own, because it is merged into the answer to the first, which carries the
