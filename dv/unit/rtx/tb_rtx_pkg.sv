@@ -35,19 +35,43 @@ package tb_rtx_pkg;
     endfunction
   endclass
 
+  // Steps of the reference retransmit walk
+  typedef enum int {
+    WALK_IDLE,
+    WALK_FETCH,
+    WALK_LATCH,
+    WALK_CHECK,
+    WALK_OFFER
+  } walk_step_e;
+
+  // How a walk or a waiting go-back ended, the first four with a report on back_done_o
+  typedef enum int {
+    END_SKIP,
+    END_LAST_POP,
+    END_LAST_ACKED,
+    END_LAST_WITHDRAWN,
+    END_EARLY,
+    END_VOID,
+    END_STOP,
+    END_FAST,
+    END_KINDS
+  } walk_end_e;
+
   class tb_record;
     seq_t        seq;
     int unsigned len;
     csum_t       sum;
     bit          sent;
     longint      acked_at;
+    int          index;
 
-    function new(seq_t seq, int unsigned len, csum_t sum, bit sent);
+    function new(seq_t seq, int unsigned len, csum_t sum, bit sent, int index);
       this.seq = seq;
       this.len = len;
       this.sum = sum;
       this.sent = sent;
       this.acked_at = -1;
+      this.index = index;
     endfunction
 
     function seq_t end_seq();
@@ -71,6 +95,7 @@ package tb_rtx_pkg;
     seq_t                nxt  [NUM_SESSIONS];
     tcp_state_e          state[NUM_SESSIONS];
     logic         [31:0] wnd  [NUM_SESSIONS];
+    int                  count[NUM_SESSIONS];
 
     function new();
       for (int s = 0; s < NUM_SESSIONS; s++) begin
@@ -80,14 +105,16 @@ package tb_rtx_pkg;
         nxt[s]   = '0;
         state[s] = TCP_ESTABLISHED;
         wnd[s]   = '1;
+        count[s] = 0;
       end
     endfunction
 
     function void open(int s, seq_t start);
       recs[s].delete();
-      tail[s] = start;
-      una[s]  = start;
-      nxt[s]  = start;
+      tail[s]  = start;
+      una[s]   = start;
+      nxt[s]   = start;
+      count[s] = 0;
     endfunction
 
     function void put(int s, seq_t seq, byte unsigned value);
@@ -107,7 +134,8 @@ package tb_rtx_pkg;
 
     function tb_record commit(int s, int unsigned len, csum_t sum, bit sent);
       tb_record rec;
-      rec = new(tail[s], len, sum, sent);
+      rec = new(tail[s], len, sum, sent, count[s]);
+      count[s]++;
       recs[s].push_back(rec);
       tail[s] += seq_t'(len);
       if (sent) nxt[s] = tail[s];
@@ -135,6 +163,14 @@ package tb_rtx_pkg;
           recs[s][i].acked_at = now;
         end
       end
+    endfunction
+
+    // Record by its ring index counted from the OPEN
+    function tb_record at_index(int s, int index);
+      foreach (recs[s][i]) begin
+        if (recs[s][i].index == index) return recs[s][i];
+      end
+      return null;
     endfunction
 
     // Bytes that a retransmission may still need, or the segment being sent
@@ -236,6 +272,7 @@ package tb_rtx_pkg;
     int unsigned      tick_period;
     longint           ticks;
     bit               dup_random;
+    bit               withdraw_random;
     bit               t_run               [NUM_SESSIONS];
     bit               t_wait              [NUM_SESSIONS];
     bit               t_probe             [NUM_SESSIONS];
@@ -247,6 +284,9 @@ package tb_rtx_pkg;
     int unsigned      t_backoff           [NUM_SESSIONS];
     longint           exp_tmr             [NUM_SESSIONS] [4];
     longint           exp_cause           [NUM_SESSIONS] [2];
+    longint           late_tmr            [NUM_SESSIONS] [4];
+    longint           late_cause          [NUM_SESSIONS] [2];
+    longint           late_at             [NUM_SESSIONS];
     longint           last_busy           [NUM_SESSIONS];
     longint           fired_at            [NUM_SESSIONS];
     int               walks_due           [NUM_SESSIONS];
@@ -268,9 +308,35 @@ package tb_rtx_pkg;
     bit               rtx_withdraw_due;
     int               rtx_wait;
     tx_desc_t         rtx_log             [           $];
+    longint           pop_log             [           $];
     longint           rtx_frames;
     longint           tmr_events;
     longint           rtx_events;
+
+    // Reference walk engine and its end reports
+    bit               w_back              [NUM_SESSIONS];
+    bit               w_fast              [NUM_SESSIONS];
+    bit               w_wire              [NUM_SESSIONS];
+    bit               w_done              [NUM_SESSIONS];
+    int               w_head              [NUM_SESSIONS];
+    int               w_sent              [NUM_SESSIONS];
+    bit               fire_now            [NUM_SESSIONS];
+    int               w_spec_session;
+    walk_step_e       w_step;
+    int               w_session;
+    int               w_index;
+    int               w_end;
+    bit               w_fast_walk;
+    bit               w_popped;
+    bit               w_granted;
+    int               w_ptr;
+    tb_record         w_rec;
+    longint           end_count           [   END_KINDS];
+    longint           pulses              [NUM_SESSIONS];
+    longint           pulse_log           [NUM_SESSIONS] [$];
+    longint           ack_at              [NUM_SESSIONS];
+    bit               in_drive;
+    int               open_due_session;
 
     // Acknowledgements and OPEN
     int               note_session        [           $];
@@ -320,6 +386,7 @@ package tb_rtx_pkg;
       tick_period = 0;
       ticks = 0;
       dup_random = 0;
+      withdraw_random = 0;
       rtx_offer_seen = 0;
       rtx_hold = 0;
       rtx_note_hold = 0;
@@ -330,6 +397,32 @@ package tb_rtx_pkg;
       rtx_frames = 0;
       tmr_events = 0;
       rtx_events = 0;
+      w_spec_session = -1;
+      w_step = WALK_IDLE;
+      w_session = 0;
+      w_index = 0;
+      w_end = 0;
+      w_fast_walk = 0;
+      w_popped = 0;
+      w_granted = 0;
+      w_ptr = 0;
+      w_rec = null;
+      in_drive = 0;
+      open_due_session = -1;
+      for (int k = 0; k < END_KINDS; k++) end_count[k] = 0;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        w_back[s]   = 0;
+        w_fast[s]   = 0;
+        w_wire[s]   = 0;
+        w_done[s]   = 0;
+        w_head[s]   = 0;
+        w_sent[s]   = 0;
+        fire_now[s] = 0;
+        pulses[s]   = 0;
+        ack_at[s]   = -1;
+        fired_at[s] = -1;
+        late_at[s]  = -1;
+      end
       for (int s = 0; s < NUM_SESSIONS; s++) begin
         timer_clear(s);
         last_busy[s] = -1;
@@ -503,6 +596,7 @@ package tb_rtx_pkg;
       opened_session = -1;
 
       observe_timers();
+      observe_walk();
     endfunction
 
     function void timer_clear(int s);
@@ -527,7 +621,9 @@ package tb_rtx_pkg;
         int k;
         s = vif.tmr_evt.session;
         k = vif.tmr_evt.kind;
-        if (!timers_on || exp_tmr[s][k] < 0) begin
+        if (late_at[s] == now && late_tmr[s][k] >= 0) begin
+          late_tmr[s][k] = -1;
+        end else if (!timers_on || exp_tmr[s][k] < 0) begin
           fail($sformatf("unexpected timer event %s for session %0d", vif.tmr_evt.kind.name(), s));
         end
         exp_tmr[s][k] = -1;
@@ -541,6 +637,11 @@ package tb_rtx_pkg;
         reason = '0;
         for (int b = 0; b < 2; b++) begin
           if (exp_cause[s][b] >= 0 && exp_cause[s][b] <= now - 2) reason[b] = 1'b1;
+        end
+        if (reason == '0 && late_at[s] == now) begin
+          for (int b = 0; b < 2; b++) begin
+            if (late_cause[s][b] >= 0 && late_cause[s][b] <= now - 2) reason[b] = 1'b1;
+          end
         end
         if (!timers_on || reason == '0 || vif.evt.code != EVT_RETRANSMIT) begin
           fail($sformatf("unexpected event %s for session %0d", vif.evt.code.name(), s));
@@ -579,9 +680,190 @@ package tb_rtx_pkg;
         end
         if (vif.rtx_busy[s]) last_busy[s] = now;
       end
-      if (!timers_on && (vif.rtx_req_valid !== 1'b0 || vif.rtx_busy !== '0)) begin
+      if (!timers_on && (vif.rtx_req_valid !== 1'b0 || vif.rtx_busy !== '0 ||
+                         vif.back_done !== '0)) begin
         fail("retransmission without a timer");
       end
+    endfunction
+
+    // Retransmit port, busy bits and end reports against the reference walk
+    function void observe_walk();
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        // The head index follows from the record room and the commits so far
+        w_head[s] = model.count[s] - (NUM_RECORDS - int'(vif.rec_free[s]));
+        if (vif.back_done[s] === 1'b1) begin
+          pulses[s]++;
+          pulse_log[s].push_back(now);
+        end
+      end
+      if (!timers_on) return;
+
+      if (vif.rtx_req_valid !== (w_step == WALK_OFFER)) begin
+        fail($sformatf("rtx_req_valid_o %0b, the reference walk of session %0d is in %s",
+                       vif.rtx_req_valid, w_session, w_step.name()));
+      end
+      if (w_step == WALK_OFFER && (vif.rtx_req.cls != CLS_RTX || vif.rtx_req.kind != CTL_ACK ||
+                                   vif.rtx_req.session != session_t'(w_session) ||
+                                   vif.rtx_req.seq != w_rec.seq ||
+                                   vif.rtx_req.len != len_t'(w_rec.len) ||
+                                   vif.rtx_req.sum != w_rec.sum)) begin
+        fail($sformatf("session %0d offered seq %08x len %0d, expected record %0d seq %08x len %0d",
+                       vif.rtx_req.session, vif.rtx_req.seq, vif.rtx_req.len, w_index, w_rec.seq,
+                       w_rec.len));
+      end
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        bit busy;
+        busy = w_back[s] || w_fast[s] || w_wire[s] || (w_step != WALK_IDLE && w_session == s);
+        if (vif.rtx_busy[s] !== busy) begin
+          fail($sformatf("session %0d rtx_busy_o %0b, expected %0b", s, vif.rtx_busy[s], busy));
+        end
+        if (vif.back_done[s] !== w_done[s]) begin
+          fail($sformatf("session %0d back_done_o %0b, expected %0b", s, vif.back_done[s],
+                         w_done[s]));
+        end
+      end
+    endfunction
+
+    // Reference walk engine, applied to the inputs of this cycle
+    function void step_walk(bit open_now[NUM_SESSIONS]);
+      bit         synced_now   [NUM_SESSIONS];
+      bit         dup_hit      [NUM_SESSIONS];
+      bit         skip         [NUM_SESSIONS];
+      bit         start        [NUM_SESSIONS];
+      bit         pop;
+      bit         note_rtx;
+      bit         stop;
+      bit         acked;
+      bit         last;
+      bit         withdraw;
+      bit         void_now;
+      bit         done;
+      bit         popped_next;
+      bit         granted_next;
+      int         pick;
+      int         ws;
+      walk_step_e next;
+
+      ws = w_session;
+      pop = vif.rtx_req_pop;
+      note_rtx = vif.tx_note.valid && vif.tx_note.cls == CLS_RTX;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        synced_now[s] = model.state[s] != TCP_CLOSED && model.state[s] != TCP_SYN_SENT;
+        dup_hit[s] = vif.ack_note.valid && vif.ack_note.dup3 && vif.ack_note.session == session_t'(s);
+        skip[s] = w_back[s] && w_head[s] == w_sent[s] && !(w_step != WALK_IDLE && ws == s);
+      end
+
+      // Pick the next session round robin, from the one after the last pick
+      pick = -1;
+      for (int k = 0; k < NUM_SESSIONS; k++) begin
+        int s;
+        s = (w_ptr + k) % NUM_SESSIONS;
+        if (w_back[s] || w_fast[s]) begin
+          pick = s;
+          break;
+        end
+      end
+      for (int s = 0; s < NUM_SESSIONS; s++) start[s] = w_step == WALK_IDLE && pick == s;
+
+      // Decide how the running walk goes on
+      stop  = 0;
+      acked = 0;
+      last  = 0;
+      if (w_step != WALK_IDLE) begin
+        stop  = open_now[ws] || model.state[ws] == TCP_CLOSED || model.state[ws] == TCP_SYN_SENT;
+        acked = w_rec != null && $signed(model.una[ws] - w_rec.end_seq()) >= 0;
+        last  = w_index + 1 == w_end;
+      end
+      if (pop && w_step != WALK_OFFER) fail("a resend was popped that is not offered");
+      withdraw = w_step == WALK_OFFER && !pop && !stop && acked;
+      void_now = w_step != WALK_IDLE && w_popped && !w_granted && vif.rtx_withdrawn &&
+                 vif.rtx_withdrawn_session == session_t'(ws);
+      done = !w_fast_walk && !stop && !void_now && last &&
+             ((w_step == WALK_CHECK && acked) ||
+              (w_step == WALK_OFFER && (pop || (withdraw && w_popped))));
+
+      popped_next = (w_step != WALK_IDLE) && (w_popped || (w_step == WALK_OFFER && pop));
+      granted_next = (w_step != WALK_IDLE) &&
+                     (w_granted || (w_popped && note_rtx && vif.tx_note.session == session_t'(ws)));
+      next = w_step;
+      case (w_step)
+        WALK_IDLE: begin
+          if (pick >= 0) begin
+            w_ptr = (pick + 1) % NUM_SESSIONS;
+            w_session = pick;
+            w_index = w_head[pick];
+            w_end = w_sent[pick];
+            w_fast_walk = !w_back[pick];
+            if (w_head[pick] != w_sent[pick]) next = WALK_FETCH;
+          end
+        end
+        WALK_FETCH: next = stop ? WALK_IDLE : WALK_LATCH;
+        WALK_LATCH: begin
+          next = stop ? WALK_IDLE : WALK_CHECK;
+          if (!stop) begin
+            w_rec = model.at_index(ws, w_index);
+            if (w_rec == null || !w_rec.sent) begin
+              fail($sformatf("session %0d walk reached record %0d, which is not a sent record", ws,
+                             w_index));
+            end
+          end
+        end
+        WALK_CHECK: begin
+          if (stop || (acked && last)) next = WALK_IDLE;
+          else if (acked) next = WALK_FETCH;
+          else next = WALK_OFFER;
+          if (acked) w_index++;
+        end
+        default: begin
+          if (pop) next = (w_fast_walk || last) ? WALK_IDLE : WALK_FETCH;
+          else if (withdraw) next = (w_fast_walk || last || !w_popped) ? WALK_IDLE : WALK_FETCH;
+          else if (stop) next = WALK_IDLE;
+          if (pop || withdraw) w_index++;
+        end
+      endcase
+      if (void_now) next = WALK_IDLE;
+
+      // Count how each walk ended
+      if (w_step != WALK_IDLE && next == WALK_IDLE) begin
+        if (done && w_step == WALK_CHECK) end_count[END_LAST_ACKED]++;
+        else if (done && pop) end_count[END_LAST_POP]++;
+        else if (done) end_count[END_LAST_WITHDRAWN]++;
+        else if (void_now) end_count[END_VOID]++;
+        else if (stop) end_count[END_STOP]++;
+        else if (w_fast_walk) end_count[END_FAST]++;
+        else end_count[END_EARLY]++;
+      end
+      w_step = next;
+      w_popped = popped_next;
+      w_granted = granted_next;
+
+      // Reports, waiting work and the resend on the wire of every session
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        w_done[s] = (skip[s] || (done && ws == s)) && !open_now[s];
+        if (skip[s] && !open_now[s]) end_count[END_SKIP]++;
+        if (open_now[s]) begin
+          w_back[s] = 0;
+          w_fast[s] = 0;
+          w_wire[s] = 0;
+          w_sent[s] = 0;
+          continue;
+        end
+        w_back[s] = ((w_back[s] && !start[s] && !skip[s]) || fire_now[s]) && synced_now[s];
+        w_fast[s] = ((w_fast[s] && !start[s]) || dup_hit[s]) && synced_now[s];
+        if (pop && ws == s) begin
+          w_wire[s] = 1;
+        end else if ((note_rtx && vif.tx_note.session == session_t'(s)) ||
+                     (vif.rtx_withdrawn && vif.rtx_withdrawn_session == session_t'(s))) begin
+          w_wire[s] = 0;
+        end
+        if (vif.tx_note.valid && !vif.tx_note.aborted && vif.tx_note.cls == CLS_DATA &&
+            vif.tx_note.session == session_t'(s)) begin
+          w_sent[s]++;
+        end
+        if (w_spec_session == s) w_sent[s]++;
+      end
+      w_spec_session = (vif.spec_commit.valid && !open_now[vif.spec_commit.session]) ?
+          int'(vif.spec_commit.session) : -1;
     endfunction
 
     // Reference timer of every session, applied to the inputs of this cycle
@@ -599,7 +881,12 @@ package tb_rtx_pkg;
         synced_state = model.state[s] != TCP_CLOSED && model.state[s] != TCP_SYN_SENT;
         outstanding = model.una[s] != model.nxt[s] && model.state[s] != TCP_CLOSED && !in_wait;
         expire = t_run[s] && vif.tick && t_count[s] <= 1;
+        fire_now[s] = 0;
         if (open_now[s]) begin
+          // An expiry picked in the cycle of the OPEN still leaves in the next cycle
+          late_at[s] = now + 1;
+          for (int k = 0; k < 4; k++) late_tmr[s][k] = exp_tmr[s][k];
+          for (int b = 0; b < 2; b++) late_cause[s][b] = exp_cause[s][b];
           timer_clear(s);
           continue;
         end
@@ -647,6 +934,7 @@ package tb_rtx_pkg;
               t_count[s] = t_rto[s];
               exp_tmr[s][TMR_RTO] = now;
               fired_at[s] = now;
+              fire_now[s] = 1;
               if (exp_cause[s][0] < 0) exp_cause[s][0] = now;
               if (synced_state) walks_due[s]++;
             end
@@ -687,6 +975,12 @@ package tb_rtx_pkg;
     function void drive_rtx();
       vif.rtx_req_pop = 1'b0;
 
+      // Withdraw at random a resend that an ACK covered before its note
+      if (withdraw_random && rtx_session >= 0 && !rtx_withdraw_due &&
+          $signed(model.una[rtx_session] - rtx_rec.end_seq()) >= 0 && rng.chance(50)) begin
+        rtx_withdraw_due = 1;
+      end
+
       // The scheduler withdraws the resend in its prep slot instead of sending it
       if (rtx_withdraw_due) begin
         if (rtx_session < 0) fail("withdrawal without a resend out");
@@ -718,7 +1012,7 @@ package tb_rtx_pkg;
         end
       end
       if (rtx_session < 0 && vif.rtx_req_valid && rtx_offer_seen && !rtx_hold &&
-          rng.chance(70)) begin
+          !vif.rtx_withdrawn && rng.chance(70)) begin
         tx_desc_t desc;
         desc = vif.rtx_req;
         vif.rtx_req_pop = 1'b1;
@@ -737,6 +1031,7 @@ package tb_rtx_pkg;
                ));
         end
         rtx_log.push_back(desc);
+        pop_log.push_back(now);
         rtx_session = desc.session;
         guard_rec[rtx_session] = rtx_rec;
         guard_until[rtx_session] = -1;
@@ -745,6 +1040,11 @@ package tb_rtx_pkg;
         if (walks_due[rtx_session] == 0) fail("retransmission without an expiry");
       end
       rtx_offer_seen = vif.rtx_req_valid && !vif.rtx_req_pop;
+    endfunction
+
+    function void clear_rtx_log();
+      rtx_log.delete();
+      pop_log.delete();
     endfunction
 
 
@@ -1200,6 +1500,7 @@ package tb_rtx_pkg;
         if (!dup) begin
           model.ack(s, value, now);
           ack_advanced[s] = 1;
+          ack_at[s] = now;
         end else begin
           dup_now[s] = 1;
         end
@@ -1244,6 +1545,11 @@ package tb_rtx_pkg;
     endfunction
 
     function void drive_open();
+      if (open_due_session >= 0) begin
+        open_session(open_due_session, rng.next());
+        open_due_session = -1;
+        return;
+      end
       if (!open_random || !rng.chance(1) || rng.chance(70)) return;
       begin
         int s;
@@ -1255,6 +1561,13 @@ package tb_rtx_pkg;
     endfunction
 
     function void open_session(int s, seq_t start);
+      // The reference walk takes an OPEN of a session with retransmit work only in the drive phase
+      if (timers_on && !in_drive &&
+          (w_back[s] || w_fast[s] || w_wire[s] || (w_step != WALK_IDLE && w_session == s))) begin
+        fail($sformatf("OPEN of session %0d with retransmit work outside the drive phase", s));
+      end
+      w_sent[s] = 0;
+      if (w_spec_session == s) w_spec_session = -1;
       vif.cmd = '{valid: 1'b1, op: CMD_OPEN, session: session_t'(s)};
       model.open(s, start);
       walks_due[s] = 0;
@@ -1271,6 +1584,7 @@ package tb_rtx_pkg;
       if (now > WATCHDOG) fail("watchdog");
       observe();
       idle_inputs();
+      in_drive = 1;
       drive_open();
       drive_ingress();
       drive_capture();
@@ -1303,7 +1617,11 @@ package tb_rtx_pkg;
         for (int s = 0; s < NUM_SESSIONS; s++) begin
           open_now[s] = vif.cmd.valid && vif.cmd.op == CMD_OPEN && vif.cmd.session == session_t'(s);
         end
-        if (timers_on) step_timers(open_now);
+        if (timers_on) begin
+          step_timers(open_now);
+          step_walk(open_now);
+        end
+        in_drive = 0;
       end
       #1;
       accept_read();
@@ -1738,7 +2056,7 @@ package tb_rtx_pkg;
       drain();
       cycle();
       ack_to(s, model.una[s] + 150);
-      rtx_log.delete();
+      clear_rtx_log();
       wait_tmr(s, TMR_RTO, 1000, at_tick);
       $display("[%0t] latency: expiry to tmr_evt_o and evt_o %0d cycles", $time, now - fired_at[s]);
       while (!vif.rtx_req_valid) cycle();
@@ -1757,7 +2075,7 @@ package tb_rtx_pkg;
                $time);
 
       // The hold keeps the head while a retransmission is out
-      rtx_log.delete();
+      clear_rtx_log();
       while (vif.rtx_req_valid == 1'b0) cycle();
       ack_to(s, model.nxt[s]);
       run_for(300);
@@ -1792,7 +2110,7 @@ package tb_rtx_pkg;
       ing_job_session = '{s, s};
       ing_job_len = '{80, 90};
       drain();
-      rtx_log.delete();
+      clear_rtx_log();
       dup_ack(s);
       run_for(100);
       if (rtx_log.size() != 1 || rtx_log[0].seq != model.recs[s][0].seq) begin
@@ -1893,7 +2211,7 @@ package tb_rtx_pkg;
       drain();
       cycle();
       rtx_hold = 1;
-      rtx_log.delete();
+      clear_rtx_log();
       wait_tmr(s, TMR_RTO, 1000, at_tick);
       while (!vif.rtx_req_valid) cycle();
       run_for(5);
@@ -1915,7 +2233,7 @@ package tb_rtx_pkg;
       open_session(s, 32'h7000_0000);
       model.state[s] = TCP_SYN_SENT;
       model.nxt[s]   = model.una[s] + 1;
-      rtx_log.delete();
+      clear_rtx_log();
       wait_tmr(s, TMR_RTO, 1000, at_tick);
       run_for(50);
       foreach (rtx_log[i]) begin
@@ -2028,7 +2346,7 @@ package tb_rtx_pkg;
       cap_job_session = '{s};
       cap_job_len = '{256};
       while (!(cap_active && cap_session == s && cap_pos >= 40)) cycle();
-      rtx_log.delete();
+      clear_rtx_log();
       tick_once = 1;
       cycle();
       if (fired_at[s] != now || !cap_active) fail("the RTO did not fire while the frame was sent");
@@ -2039,7 +2357,7 @@ package tb_rtx_pkg;
                $time, spec_commit_at - fired_at[s]);
 
       // The next expiry resends the frame as captured
-      rtx_log.delete();
+      clear_rtx_log();
       tick_period = 10;
       wait_tmr(s, TMR_RTO, 2000, at_tick);
       run_for(3);
@@ -2060,7 +2378,7 @@ package tb_rtx_pkg;
         tick_once = 1;
         run_for(5);
       end
-      rtx_log.delete();
+      clear_rtx_log();
       cap_force_stop = 0;
       cap_job_session = '{s};
       cap_job_len = '{64};
@@ -2124,7 +2442,7 @@ package tb_rtx_pkg;
       tick_period = 10;
       wait_tmr(s, TMR_RTO, 1000, at_tick);
       tick_period = 0;
-      rtx_log.delete();
+      clear_rtx_log();
       while (!vif.rtx_req_valid) cycle();
       rtx_hold = 0;
       while (rtx_session != s) cycle();
@@ -2299,16 +2617,487 @@ package tb_rtx_pkg;
       tick_period = 10;
       wait_tmr(s, TMR_RTO, 1000, at_tick);
       tick_period = 0;
-      rtx_log.delete();
+      clear_rtx_log();
       while (!vif.rtx_req_valid) cycle();
       rtx_hold = 0;
       while (rtx_session != s) cycle();
       rtx_hold = 1;
     endtask
 
+    // Tick every timer once
+    task automatic tick();
+      tick_once = 1;
+      cycle();
+    endtask
+
+    // Tick until the retransmission timer of one session fires
+    task automatic expire(int s);
+      int count;
+      count = 0;
+      do begin
+        tick();
+        count++;
+        if (count > 40) fail($sformatf("the timer of session %0d did not fire", s));
+      end while (fired_at[s] != now);
+    endtask
+
+    // Commit and send segments of one session, with nothing else waiting for the port
+    task automatic send_segments(int s, int unsigned lens[$]);
+      longint start;
+      foreach (lens[i]) begin
+        ing_job_session.push_back(s);
+        ing_job_len.push_back(lens[i]);
+      end
+      start = now;
+      while (ing_job_session.size() != 0 || pkt_active || tx_session >= 0 ||
+             model.unsent_count(s) != 0) begin
+        cycle();
+        if (now - start > 5000) fail($sformatf("segments of session %0d were not sent", s));
+      end
+      run_for(5);
+    endtask
+
+    // Put a lone FIN of one session on the wire, with no record outstanding
+    task automatic send_fin(int s);
+      if (model.una[s] != model.nxt[s]) fail($sformatf("session %0d has data outstanding", s));
+      model.nxt[s] = model.una[s] + 1;
+      cycle();
+    endtask
+
+    // Acknowledge everything of one session and wait for its retransmissions to end
+    task automatic settle(int s);
+      cycle();
+      ack_to(s, model.nxt[s]);
+      wait_rtx_idle(s, 2000);
+      run_for(10);
+    endtask
+
+    // Wait for an offer of one session
+    task automatic wait_offer(int s, longint limit);
+      longint start;
+      start = now;
+      while (!(vif.rtx_req_valid && vif.rtx_req.session == session_t'(s))) begin
+        cycle();
+        if (now - start > limit) fail($sformatf("no offer of session %0d", s));
+      end
+    endtask
+
+    // Let exactly one more resend of one session be popped, then hold the others
+    task automatic pop_one(int s);
+      longint start;
+      int base;
+      base = rtx_log.size();
+      start = now;
+      rtx_hold = 0;
+      while (rtx_log.size() == base) begin
+        cycle();
+        if (now - start > 200) fail($sformatf("no resend of session %0d was popped", s));
+      end
+      rtx_hold = 1;
+      if (rtx_log[$].session != session_t'(s)) fail("a resend of another session was popped");
+    endtask
+
+    function void expect_logged(int position, int s, int index, string what);
+      tb_record rec;
+      rec = model.at_index(s, index);
+      if (position >= rtx_log.size() || rec == null || rtx_log[position].session != session_t'(s)
+          || rtx_log[position].seq != rec.seq) begin
+        fail($sformatf("%s: resend %0d is not record %0d of session %0d", what, position, index, s));
+      end
+    endfunction
+
+    function void expect_reports(int s, longint base, int count, string what);
+      if (pulses[s] - base != count) begin
+        fail($sformatf("%s: %0d end reports of session %0d, expected %0d", what, pulses[s] - base,
+                       s, count));
+      end
+    endfunction
+
+    // The report of a go-back that ended at the pop of its last record
+    function void expect_report_after_pop(int s, int position, string what);
+      bit found;
+      found = 0;
+      foreach (pulse_log[s][i]) found |= pulse_log[s][i] == pop_log[position] + 1;
+      if (!found) begin
+        fail($sformatf("%s: no end report in the cycle after the pop of resend %0d", what,
+                       position));
+      end
+    endfunction
+
+    // Go-backs that report their end on back_done_o
+    task automatic test_goback_done();
+      int s;
+      int t;
+      longint base;
+      longint base_t;
+      timers_on = 1;
+      tick_period = 0;
+
+      // A go-back on an idle engine reports in the cycle after the pop of its last record
+      s = 2;
+      send_segments(s, '{100, 200, 300});
+      clear_rtx_log();
+      base = pulses[s];
+      expire(s);
+      run_for(2);
+      wait_rtx_idle(s, 1000);
+      for (int i = 0; i < 3; i++) expect_logged(i, s, i, "go-back");
+      if (rtx_log.size() != 3) fail("go-back: not 3 resends");
+      expect_reports(s, base, 1, "go-back");
+      expect_report_after_pop(s, 2, "go-back");
+      $display("[%0t] go-back of 3 records reported its end 1 cycle after its last pop", $time);
+      settle(s);
+
+      // A second expiry during the walk queues a second go-back with its own report
+      s = 3;
+      send_segments(s, '{120, 140, 160});
+      rtx_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      expire(s);
+      wait_offer(s, 100);
+      expire(s);
+      run_for(20);
+      expect_reports(s, base, 0, "walk held at its first offer");
+      rtx_hold = 0;
+      wait_rtx_idle(s, 2000);
+      if (rtx_log.size() != 6) fail($sformatf("two go-backs: %0d resends", rtx_log.size()));
+      for (int i = 0; i < 6; i++) expect_logged(i, s, i % 3, "two go-backs");
+      expect_reports(s, base, 2, "two go-backs");
+      expect_report_after_pop(s, 2, "first of two go-backs");
+      expect_report_after_pop(s, 5, "second of two go-backs");
+      $display("[%0t] an expiry during the walk gave a second go-back and a second report", $time);
+      settle(s);
+
+      // The records after the first resend are acknowledged base the walk checks them
+      s = 4;
+      send_segments(s, '{200, 200, 200});
+      rtx_hold = 1;
+      rtx_note_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      expire(s);
+      wait_offer(s, 100);
+      pop_one(s);
+      ack_to(s, model.nxt[s]);
+      run_for(30);
+      expect_reports(s, base, 1, "last record acknowledged");
+      if (rtx_log.size() != 1) fail("last record acknowledged: a covered record was resent");
+      if (pulse_log[s][$] <= pop_log[0] + 1) fail("last record acknowledged: report at the first pop");
+      if (!vif.rtx_busy[s]) fail("last record acknowledged: rtx_busy_o low with a resend out");
+      rtx_note_hold = 0;
+      rtx_hold = 0;
+      wait_rtx_idle(s, 200);
+      $display("[%0t] go-back whose last records were acknowledged during the walk reported %0d cycles after its pop",
+               $time, pulse_log[s][$] - pop_log[0]);
+      settle(s);
+
+      // The last offer is withdrawn under an ACK after two resends went out
+      s = 5;
+      send_segments(s, '{300, 300, 300});
+      rtx_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      expire(s);
+      wait_offer(s, 100);
+      pop_one(s);
+      pop_one(s);
+      cycle();
+      wait_offer(s, 100);
+      if (vif.rtx_req.seq != model.at_index(s, 2).seq) fail("last offer: not the third record");
+      ack_to(s, model.nxt[s]);
+      run_for(20);
+      expect_reports(s, base, 1, "last offer withdrawn");
+      if (pulse_log[s][$] != ack_at[s] + 1) fail("last offer withdrawn: report not in the next cycle");
+      rtx_hold = 0;
+      wait_rtx_idle(s, 200);
+      if (rtx_log.size() != 2) fail("last offer withdrawn: the covered record was resent");
+      $display("[%0t] go-back whose last offer was withdrawn after 2 resends reported its end",
+               $time);
+      run_for(10);
+
+      // A go-back that waits behind another session's walk reports after its own last pop
+      t = 6;
+      s = 7;
+      send_segments(t, '{300, 300});
+      tick();
+      send_segments(s, '{400, 500});
+      rtx_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      base_t = pulses[t];
+      expire(t);
+      wait_offer(t, 100);
+      expire(s);
+      run_for(60);
+      expect_reports(s, base, 0, "go-back behind another walk");
+      if (!vif.rtx_busy[s]) fail("go-back behind another walk: rtx_busy_o low");
+      rtx_hold = 0;
+      wait_rtx_idle(t, 2000);
+      wait_rtx_idle(s, 2000);
+      if (rtx_log.size() != 4) fail("go-back behind another walk: not 4 resends");
+      expect_logged(0, t, 0, "first walk");
+      expect_logged(1, t, 1, "first walk");
+      expect_logged(2, s, 0, "second walk");
+      expect_logged(3, s, 1, "second walk");
+      expect_reports(t, base_t, 1, "first walk");
+      expect_reports(s, base, 1, "go-back behind another walk");
+      expect_report_after_pop(t, 1, "first walk");
+      expect_report_after_pop(s, 3, "go-back behind another walk");
+      $display("[%0t] go-back behind another session's walk reported after its own last pop",
+               $time);
+      settle(t);
+      settle(s);
+
+      // A third duplicate ACK waiting behind another walk merges into a later go-back
+      t = 8;
+      s = 9;
+      send_segments(t, '{300, 300});
+      tick();
+      send_segments(s, '{250, 350});
+      rtx_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      expire(t);
+      wait_offer(t, 100);
+      dup_ack(s);
+      run_for(10);
+      expire(s);
+      run_for(10);
+      rtx_hold = 0;
+      wait_rtx_idle(t, 2000);
+      wait_rtx_idle(s, 2000);
+      if (rtx_log.size() != 4) fail("merged fast retransmit: the go-back did not take its place");
+      expect_logged(2, s, 0, "merged go-back");
+      expect_logged(3, s, 1, "merged go-back");
+      expect_reports(s, base, 1, "merged go-back");
+      expect_report_after_pop(s, 3, "merged go-back");
+      $display("[%0t] a waiting fast retransmit merged into the go-back, which reported its end",
+               $time);
+      settle(t);
+      settle(s);
+
+      drain();
+      ack_all_and_settle();
+    endtask
+
+    // Walks that end without a report on back_done_o
+    task automatic test_goback_none();
+      int s;
+      longint base;
+      timers_on = 1;
+      tick_period = 0;
+
+      // An ACK of every record withdraws the first offer
+      s = 10;
+      send_segments(s, '{100, 150, 200});
+      rtx_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      expire(s);
+      wait_offer(s, 100);
+      ack_to(s, model.nxt[s]);
+      run_for(40);
+      expect_reports(s, base, 0, "first offer withdrawn");
+      if (vif.rtx_busy[s] || rtx_log.size() != 0) fail("first offer withdrawn: the go-back went on");
+      rtx_hold = 0;
+      $display("[%0t] go-back ended by an ACK at its first offer: no report", $time);
+      run_for(10);
+
+      // An ACK of the first record ends the go-back, and the next expiry resends the rest
+      s = 11;
+      send_segments(s, '{100, 150, 200});
+      rtx_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      expire(s);
+      wait_offer(s, 100);
+      ack_to(s, model.at_index(s, 0).end_seq());
+      run_for(40);
+      expect_reports(s, base, 0, "offer withdrawn under a partial ACK");
+      if (vif.rtx_busy[s] || rtx_log.size() != 0) fail("partial ACK: the go-back went on");
+      rtx_hold = 0;
+      expire(s);
+      run_for(2);
+      wait_rtx_idle(s, 1000);
+      if (rtx_log.size() != 2) fail("next go-back: not 2 resends");
+      expect_logged(0, s, 1, "next go-back");
+      expect_logged(1, s, 2, "next go-back");
+      expect_reports(s, base, 1, "next go-back");
+      expect_report_after_pop(s, 1, "next go-back");
+      $display("[%0t] go-back ended by a partial ACK: no report, the next one reported", $time);
+      settle(s);
+
+      // The only popped resend is withdrawn while a later record is offered
+      s = 12;
+      send_segments(s, '{200, 300, 400, 500});
+      rtx_hold = 1;
+      rtx_note_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      expire(s);
+      wait_offer(s, 100);
+      pop_one(s);
+      ack_to(s, model.at_index(s, 1).end_seq());
+      run_for(2);
+      wait_offer(s, 100);
+      if (vif.rtx_req.seq != model.at_index(s, 2).seq) fail("void walk: not at the third record");
+      rtx_withdraw_due = 1;
+      run_for(40);
+      expect_reports(s, base, 0, "withdrawn resend");
+      if (vif.rtx_busy[s] || vif.rtx_req_valid) fail("withdrawn resend: the go-back went on");
+      rtx_note_hold = 0;
+      rtx_hold = 0;
+      $display("[%0t] go-back voided by the withdrawal of its only resend: no report", $time);
+      settle(s);
+
+      // CLOSED, SYN_SENT and OPEN stop a walk at its offer
+      for (int kind = 0; kind < 3; kind++) begin
+        string cause;
+        s = 13 + kind;
+        send_segments(s, '{100, 100});
+        rtx_hold = 1;
+        clear_rtx_log();
+        base = pulses[s];
+        expire(s);
+        wait_offer(s, 100);
+        if (kind == 0) begin
+          cause = "CLOSED";
+          model.state[s] = TCP_CLOSED;
+        end else if (kind == 1) begin
+          cause = "SYN_SENT";
+          model.state[s] = TCP_SYN_SENT;
+        end else begin
+          cause = "OPEN";
+          open_due_session = s;
+          cycle();
+          model.state[s] = TCP_SYN_SENT;
+        end
+        run_for(30);
+        expect_reports(s, base, 0, "stopped walk");
+        if (vif.rtx_busy[s] || vif.rtx_req_valid || rtx_log.size() != 0) begin
+          fail("stopped walk: the go-back went on");
+        end
+        rtx_hold = 0;
+        if (kind != 2) begin
+          open_due_session = s;
+          cycle();
+        end
+        model.state[s] = TCP_ESTABLISHED;
+        run_for(10);
+        $display("[%0t] walk stopped by %s: no report", $time, cause);
+      end
+
+      // A fast retransmit resends the head once and reports nothing
+      s = 16;
+      send_segments(s, '{100, 200});
+      clear_rtx_log();
+      base = pulses[s];
+      dup_ack(s);
+      run_for(80);
+      if (rtx_log.size() != 1) fail("fast retransmit: not one resend");
+      expect_logged(0, s, 0, "fast retransmit");
+      expect_reports(s, base, 0, "fast retransmit");
+      $display("[%0t] fast retransmit of the head record: no report", $time);
+      settle(s);
+
+      drain();
+      ack_all_and_settle();
+    endtask
+
+    // A go-back with no sent record ends at once, whatever another session's walk does
+    task automatic test_goback_fin();
+      int s;
+      int t;
+      longint base;
+      timers_on = 1;
+      tick_period = 0;
+
+      // Idle engine
+      s = 17;
+      send_fin(s);
+      clear_rtx_log();
+      base = pulses[s];
+      expire(s);
+      run_for(5);
+      expect_reports(s, base, 1, "lone FIN");
+      if (pulse_log[s][$] != fired_at[s] + 2) fail("lone FIN: report not 2 cycles after the expiry");
+      if (rtx_log.size() != 0 || vif.rtx_busy[s]) fail("lone FIN: a resend was offered");
+      $display("[%0t] lone FIN on an idle engine reported %0d cycles after the expiry", $time,
+               pulse_log[s][$] - fired_at[s]);
+      settle(s);
+
+      // Another session's walk stalled at its offer
+      t = 18;
+      s = 19;
+      send_segments(t, '{300, 300});
+      rtx_hold = 1;
+      clear_rtx_log();
+      expire(t);
+      wait_offer(t, 100);
+      send_fin(s);
+      base = pulses[s];
+      expire(s);
+      cycle();
+      cycle();
+      expect_reports(s, base, 1, "lone FIN behind a stalled walk");
+      if (pulse_log[s][$] != fired_at[s] + 2) fail("lone FIN behind a stalled walk: report late");
+      if (!vif.rtx_req_valid || vif.rtx_req.session != session_t'(t)) begin
+        fail("lone FIN behind a stalled walk: the other offer did not wait");
+      end
+      run_for(5);
+      if (vif.rtx_busy[s]) fail("lone FIN behind a stalled walk: rtx_busy_o still high");
+      rtx_hold = 0;
+      wait_rtx_idle(t, 1000);
+      $display("[%0t] lone FIN reported 2 cycles after its expiry while another walk stalled",
+               $time);
+      settle(t);
+      settle(s);
+
+      // Another session's walk running
+      t = 20;
+      s = 21;
+      send_segments(t, '{100, 100, 100, 100, 100, 100});
+      clear_rtx_log();
+      expire(t);
+      while (rtx_log.size() == 0) cycle();
+      send_fin(s);
+      base = pulses[s];
+      expire(s);
+      cycle();
+      cycle();
+      expect_reports(s, base, 1, "lone FIN beside a running walk");
+      if (pulse_log[s][$] != fired_at[s] + 2) fail("lone FIN beside a running walk: report late");
+      if (!vif.rtx_busy[t] || rtx_log.size() >= 6) fail("lone FIN: the other walk was not running");
+      wait_rtx_idle(t, 2000);
+      if (rtx_log.size() != 6) fail("the running walk did not resend its 6 records");
+      expect_report_after_pop(t, 5, "running walk");
+      $display("[%0t] lone FIN reported 2 cycles after its expiry while another walk ran", $time);
+      settle(t);
+      settle(s);
+
+      // An OPEN in the cycle the lone FIN's go-back ends withholds the report
+      s = 22;
+      send_fin(s);
+      base = pulses[s];
+      expire(s);
+      open_due_session = s;
+      cycle();
+      model.state[s] = TCP_SYN_SENT;
+      run_for(10);
+      expect_reports(s, base, 0, "OPEN with the lone FIN's go-back");
+      model.state[s] = TCP_ESTABLISHED;
+      $display("[%0t] OPEN in the cycle the lone FIN's go-back ended: no report", $time);
+      run_for(10);
+
+      drain();
+      ack_all_and_settle();
+    endtask
+
     task automatic run();
       if (test == "timers" || test == "timers_random" || test == "spec" || test == "goback_room" ||
-          test == "goback_withdrawn")
+          test == "goback_withdrawn" || test == "goback_done" || test == "goback_none" ||
+          test == "goback_fin")
       begin
         vif.cfg = '0;
         vif.cfg.rto_init = (test == "timers_random") ? 16'd20 : 16'd3;
@@ -2332,6 +3121,9 @@ package tb_rtx_pkg;
         "spec":        test_spec();
         "goback_room": test_goback_room();
         "goback_withdrawn": test_goback_withdrawn();
+        "goback_done": test_goback_done();
+        "goback_none": test_goback_none();
+        "goback_fin":  test_goback_fin();
         "timers_random": begin
           timers_on = 1;
           for (int s = 0; s < NUM_SESSIONS; s++) begin
@@ -2339,6 +3131,7 @@ package tb_rtx_pkg;
           end
           if (!$value$plusargs("tick_period=%d", tick_period)) tick_period = 16;
           dup_random  = 1;
+          withdraw_random = 1;
           test_random(0);
         end
         "read_load":   test_read_load(12);
@@ -2353,6 +3146,14 @@ package tb_rtx_pkg;
         $display(
             "[%0t] %0d ticks, %0d timer events, %0d RETRANSMIT events, %0d retransmitted frames",
             $time, ticks, tmr_events, rtx_events, rtx_frames);
+        $display(
+            "[%0t] go-back ends reported: %0d with no sent record, %0d at the last pop, %0d last acknowledged, %0d last withdrawn",
+            $time, end_count[END_SKIP], end_count[END_LAST_POP], end_count[END_LAST_ACKED],
+            end_count[END_LAST_WITHDRAWN]);
+        $display(
+            "[%0t] walk ends not reported: %0d early under an ACK, %0d void, %0d stopped, %0d fast",
+            $time, end_count[END_EARLY], end_count[END_VOID], end_count[END_STOP],
+            end_count[END_FAST]);
       end
       $display("TEST PASSED");
       $finish;
