@@ -11,6 +11,76 @@ their arbitration and the two line writers in ``yl_rtx_writer``),
 ``yl_rtx_records`` (the record rings, the commit queue and reclaim) and
 ``yl_rtx_timers`` (one timer per session and the retransmit queue).
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Use
+   * - ``tick_i``
+     - in
+     - timer tick, one cycle wide
+   * - ``cfg_i``
+     - in
+     - ``rto_init``, ``rto_max``, ``retry_limit`` and ``time_wait``
+   * - ``cmd_i``
+     - in
+     - OPEN of a session, other commands are ignored
+   * - ``rec_status_i``, ``tmr_status_i``
+     - in
+     - state, ``snd_una``, ``snd_nxt``, ``snd_wnd`` and commit tail of every
+       session, from ``yl_tcp_state``
+   * - ``ing_valid_i``, ``ing_i``, ``ing_ready_o``
+     - in, out
+     - order ingress beats
+   * - ``ord_commit_i``, ``spec_commit_i``
+     - in
+     - commit of an ordinary packet and of a speculative frame
+   * - ``cap_wr_i``
+     - in
+     - speculative capture beats
+   * - ``tx_note_i``
+     - in
+     - send note of every frame
+   * - ``ack_note_i``
+     - in
+     - an ACK that moved ``snd_una``, a third duplicate ACK or a repeated FIN
+   * - ``wnd_refused_i``
+     - in
+     - an ARM of the session was refused for the window
+   * - ``bank_rd_valid_i``, ``bank_rd_i``, ``bank_rd_ready_o``
+     - in, out
+     - transmit read of one payload line
+   * - ``bank_rd_data_valid_o``, ``bank_rd_data_o``
+     - out
+     - the line read
+   * - ``unsent_valid_o``, ``unsent_len_o``, ``unsent_sum_o``
+     - out
+     - the next record of each session not yet sent
+   * - ``bank_free_o``, ``rec_free_o``
+     - out
+     - room in the bank and in the record ring of each session
+   * - ``rtx_req_valid_o``, ``rtx_req_o``, ``rtx_req_pop_i``
+     - out, in
+     - resend offered by the walk, and its pop
+   * - ``rtx_withdrawn_i``, ``rtx_withdrawn_session_i``
+     - in
+     - a popped resend withdrawn under an ACK instead of being sent
+   * - ``rtx_busy_o``
+     - out
+     - a retransmission of the session waits, runs or is on the wire
+   * - ``back_done_o``
+     - out
+     - pulse of one cycle when a go-back of the session has passed its last
+       record (see Go-back end)
+   * - ``tmr_evt_o``, ``evt_o``
+     - out
+     - timer expiries and RETRANSMIT events
+
 Payload banks
 -------------
 
@@ -308,6 +378,12 @@ the reclaim engine can take longer.
    * - ``rtx_req_valid_o``
      - RTO expiry or third duplicate ACK
      - ``n + 5``
+   * - ``back_done_o``
+     - pop of the last record of a go-back
+     - ``n + 1``
+   * - ``back_done_o``, ``rtx_busy_o`` low
+     - RTO expiry of a session with no sent record
+     - ``n + 2``
 
 Timers and retransmission
 -------------------------
@@ -362,9 +438,12 @@ covered the record restarted the timer.
 A third duplicate ACK (``ack_note_i.dup3``) queues a walk that resends only
 the oldest segment not wholly acknowledged, raises RETRANSMIT and leaves the
 timer alone. In SYN_SENT an expiry raises ``TMR_RTO`` and RETRANSMIT only,
-because ``yl_tcp_state`` resends the SYN. It also resends a FIN on
-``TMR_RTO``, once ``rtx_busy_o`` of the session is low, so the FIN follows
-the last segment of the go-back.
+because ``yl_tcp_state`` resends the SYN.
+
+The FIN has no record. ``yl_tcp_state`` resends a FIN that is sent and not
+yet acknowledged when ``back_done_o`` of its session reports the end of a
+go-back, and holds it while ``rtx_busy_o`` of the session is high, so the FIN
+follows the last segment of the go-back.
 
 ``tmr_evt_o`` carries one expiry a cycle, chosen round robin over the
 sessions, retry limit first, then RTO, probe and TIME_WAIT. ``evt_o``
@@ -376,6 +455,10 @@ even in the expiry cycle, and it takes back an expiry of the previous cycle
 that still waits for ``tmr_evt_o``. An expiry that has already left on
 ``tmr_evt_o`` is dropped by ``yl_tcp_state``, which drops a TIME_WAIT expiry
 arriving in the cycle it applies the repeated FIN or in the next one.
+
+OPEN drops the expiries and RETRANSMIT causes of its session that still wait.
+One that was picked in the cycle of the OPEN still leaves on ``tmr_evt_o`` or
+``evt_o`` in the next cycle.
 
 Countdowns instead of a timer wheel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -405,11 +488,39 @@ A walk serves one session at a time. It takes the ring from ``head`` up to
 record RAM read port, skips records that ``snd_una`` already covers and
 offers the others on ``rtx_req_o`` as a ``tx_desc_t`` with class
 ``CLS_RTX``, kind ``CTL_ACK`` and the record's sequence number, length and
-sum. ``rtx_req_valid_o`` stays high until ``rtx_req_pop_i``. The next offer
-follows at least 4 cycles after a pop. An offer is withdrawn when the session
-is opened or leaves the synchronized states. ``rtx_req_pop_i`` must only be
-raised while ``rtx_req_valid_o`` is high, so a withdrawn offer is never sent
-and its record can be reclaimed at once.
+sum. ``rtx_req_valid_o`` stays high until ``rtx_req_pop_i``. An offer is
+withdrawn when the session is opened or leaves the synchronized states.
+``rtx_req_pop_i`` must only be raised while ``rtx_req_valid_o`` is high, so a
+withdrawn offer is never sent and its record can be reclaimed at once.
+
+The walk takes one cycle for each of these steps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Step
+     - Action
+   * - Pick
+     - While no walk runs, the next session with a go-back or fast
+       retransmit waiting is picked round robin, starting after the session
+       of the previous pick. The walk takes ``head`` and ``sent`` of that
+       cycle, and it ends here when they are equal.
+   * - Fetch
+     - The record at the walk index is read.
+   * - Latch
+     - The record is registered.
+   * - Check
+     - A record that ``snd_una`` covers is skipped, and the walk goes to
+       Fetch for the next one or ends after the last. Any other record is
+       offered.
+   * - Offer
+     - ``rtx_req_valid_o`` is high. A pop or a withdrawal under an ACK moves
+       to the next record (Fetch) or ends the walk.
+
+The first offer therefore follows 4 cycles after the pick, a skipped record
+costs 3 cycles, and the next offer follows 4 cycles after a pop. An OPEN, or
+the state CLOSED or SYN_SENT, stops the walk in every step after the pick.
 
 A popped resend can still wait in the prep slot of the builder. When an ACK
 covers it wholly there, ``yl_tx_sched`` withdraws it and raises
@@ -421,7 +532,8 @@ cycles as after a note. The walk has already passed the record. If no resend
 of the walk has been noted yet, the walk ends in the cycle of the withdrawal,
 as it does for a withdrawn offer, because the ACK that covered the resend
 restarted the timer. Otherwise it goes on with the next record. Nothing is
-resent for the withdrawn frame.
+resent for the withdrawn frame. ``rtx_req_pop_i`` must stay low in the cycle
+of a withdrawal that ends the walk, and the unit asserts it.
 
 A speculative frame is a record from the cycle after its commit point. An
 expiry on the ``tick_i`` of cycle t takes the frame into its go-back when the
@@ -444,7 +556,8 @@ own walk starts from the head record after it, so a third duplicate ACK that
 reaches the walk engine after the go-back has started resends the head once
 more after that go-back. A go-back still waiting behind the walk of another
 session is not ended by an ACK that covers what it had outstanding. It starts
-later and resends whatever is outstanding then.
+later and resends whatever is outstanding then, or ends without a walk once
+reclaim has removed every sent record of the session (see Go-back end).
 
 ``rtx_busy_o[s]`` is high from the cycle after the expiry or duplicate ACK
 until the walk has ended and ``tx_note_i`` of class ``CLS_RTX`` or
@@ -453,6 +566,42 @@ not follow this bit. It pops the records that the walk has passed and that are
 not on the wire (see Reclaim), so no record is reclaimed while its
 retransmission is granted or on the wire, and an ACK during the go-back frees
 room before the go-back ends.
+
+Go-back end
+~~~~~~~~~~~
+
+``back_done_o[s]`` is a registered pulse of one cycle. It reports a go-back of
+session ``s`` that has passed its last record, in the cycle after one of
+these:
+
+* the pop of the offer of its last record,
+* the check of its last record, when ``snd_una`` already covers that record,
+* the withdrawal of the offer of its last record under an ACK, when an earlier
+  resend of the same walk was popped,
+* a cycle in which the go-back waits, the ring of the session holds no sent
+  record (``head`` = ``sent``) and no walk of the session runs.
+
+In the last case the go-back ends without a walk, even while the walk of
+another session runs or waits at an offer. The go-back of a lone FIN, or of a
+session whose sent records have all been acknowledged and reclaimed,
+therefore ends at once. With its expiry in cycle n, ``back_done_o`` pulses in
+cycle n + 2, and ``rtx_busy_o`` is high in cycle n + 1 only unless a fast
+retransmit of the session waits. That fast retransmit stays queued.
+
+These end without a pulse:
+
+* A go-back that an ACK ends early, because one of its offers is withdrawn
+  before any resend of the walk was popped, or because ``rtx_withdrawn_i``
+  takes back a resend of the running walk before any resend of the walk was
+  noted. The ACK restarted the timer, so the next expiry queues a new
+  go-back.
+* A walk that OPEN, CLOSED or SYN_SENT stops, and a waiting go-back that OPEN
+  or a state outside the synchronized ones drops.
+* A fast retransmit walk.
+
+An OPEN of the session in the cycle that would raise the pulse withholds it.
+An expiry during the walk of its own session queues a second go-back, which
+reports after its own walk.
 
 ``wnd_refused_i`` comes from ``yl_tcp_state``, which records an ARM refused
 with ``REFUSE_WINDOW`` until ``snd_wnd`` changes (see :doc:`tcp_state`).
@@ -472,6 +621,9 @@ reclaimed from the cycle it is popped until two cycles after its note or
 withdrawal. After traffic drains and everything is acknowledged, the room must
 be exact. Every timer event and RETRANSMIT event must be predicted by the
 reference timers, and every predicted one must appear within 80 cycles.
+A reference walk follows the steps above, from the head index that
+``rec_free_o`` and the commits imply. In every cycle ``rtx_req_valid_o``,
+``rtx_req_o``, ``rtx_busy_o`` and ``back_done_o`` must equal its prediction.
 
 .. list-table::
    :header-rows: 1
@@ -532,7 +684,23 @@ reference timers, and every predicted one must appear within 80 cycles.
        go-back ends, and the next expiry resends the third and fourth), and
        one whose second resend is withdrawn after the first was sent (the
        third and fourth follow in the same go-back)
+   * - ``goback_done``
+     - go-backs that report their end: on an idle engine in the cycle after
+       the last pop, two go-backs from an expiry during the walk, the last
+       records acknowledged after the first pop, the last offer withdrawn
+       after two pops, a go-back behind the held walk of another session, a
+       waiting fast retransmit merged into a go-back
+   * - ``goback_none``
+     - walks that report nothing: the first offer withdrawn under an ACK of
+       every record and of the first one (the next go-back reports), the only
+       popped resend withdrawn while a later record is offered, CLOSED,
+       SYN_SENT and OPEN at an offer, a fast retransmit
+   * - ``goback_fin``
+     - the go-back of a lone FIN reporting 2 cycles after its expiry on an
+       idle engine, beside the walk of another session held at an offer and
+       beside a running one, and an OPEN in the cycle it ends withholding
+       the report
    * - ``timers_random_*``
      - the random mix with ticks, windows that force probes, duplicate ACKs,
-       a reference timer per session and a check of every retransmitted
-       frame's bytes
+       resends withdrawn once an ACK covers them, a reference timer per
+       session and a check of every retransmitted frame's bytes
