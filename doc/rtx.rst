@@ -689,12 +689,17 @@ A reference walk follows the steps above, from the head index that
        the last pop, two go-backs from an expiry during the walk, the last
        records acknowledged after the first pop, the last offer withdrawn
        after two pops, a go-back behind the held walk of another session, a
-       waiting fast retransmit merged into a go-back
+       waiting fast retransmit merged into a go-back, a go-back queued
+       during the walk of its session while reclaim empties the ring (it
+       reports after that walk)
    * - ``goback_none``
      - walks that report nothing: the first offer withdrawn under an ACK of
        every record and of the first one (the next go-back reports), the only
        popped resend withdrawn while a later record is offered, CLOSED,
-       SYN_SENT and OPEN at an offer, a fast retransmit
+       SYN_SENT and OPEN at an offer, the only offer of a one-record go-back
+       withdrawn, the last offer withdrawn in the cycle of the withdrawal of
+       the only resend, CLOSED in the cycle of the last pop, a fast
+       retransmit of the only record and of the head record
    * - ``goback_fin``
      - the go-back of a lone FIN reporting 2 cycles after its expiry on an
        idle engine, beside the walk of another session held at an offer and

@@ -296,6 +296,8 @@ package tb_rtx_pkg;
     bit               refused             [NUM_SESSIONS];
     bit               rtx_hold;
     bit               rtx_note_hold;
+    bit               rtx_pop_now;
+    longint           withdrawn_at;
     tb_record         guard_rec           [NUM_SESSIONS];
     longint           guard_until         [NUM_SESSIONS];
     tx_desc_t         rtx_offer_prev;
@@ -390,6 +392,8 @@ package tb_rtx_pkg;
       rtx_offer_seen = 0;
       rtx_hold = 0;
       rtx_note_hold = 0;
+      rtx_pop_now = 0;
+      withdrawn_at = -1;
       rtx_session = -1;
       rtx_note_due = 0;
       rtx_withdraw_due = 0;
@@ -986,6 +990,7 @@ package tb_rtx_pkg;
         if (rtx_session < 0) fail("withdrawal without a resend out");
         vif.rtx_withdrawn = 1'b1;
         vif.rtx_withdrawn_session = session_t'(rtx_session);
+        withdrawn_at = now;
         rtx_withdraw_due = 0;
         rtx_note_due = 0;
         guard_until[rtx_session] = now + 2;
@@ -1011,8 +1016,8 @@ package tb_rtx_pkg;
           rtx_frames++;
         end
       end
-      if (rtx_session < 0 && vif.rtx_req_valid && rtx_offer_seen && !rtx_hold &&
-          !vif.rtx_withdrawn && rng.chance(70)) begin
+      if (rtx_session < 0 && vif.rtx_req_valid && rtx_offer_seen && !vif.rtx_withdrawn &&
+          (rtx_pop_now || (!rtx_hold && rng.chance(70)))) begin
         tx_desc_t desc;
         desc = vif.rtx_req;
         vif.rtx_req_pop = 1'b1;
@@ -1032,6 +1037,7 @@ package tb_rtx_pkg;
         end
         rtx_log.push_back(desc);
         pop_log.push_back(now);
+        rtx_pop_now = 0;
         rtx_session = desc.session;
         guard_rec[rtx_session] = rtx_rec;
         guard_until[rtx_session] = -1;
@@ -2877,6 +2883,41 @@ package tb_rtx_pkg;
       settle(t);
       settle(s);
 
+      // A go-back queued during the walk of its session waits for that walk to end, also when
+      // reclaim empties the ring under the walk
+      t = 10;
+      s = 11;
+      send_segments(t, '{200});
+      tick();
+      send_segments(s, '{300});
+      model.nxt[s] = model.tail[s] + 1;
+      rtx_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      expire(t);
+      wait_offer(t, 100);
+      expire(s);
+      run_for(10);
+      vif.cfg.rto_init = 16'd1;
+      ack_to(s, model.at_index(s, 0).end_seq());
+      rtx_pop_now = 1;
+      cycle();
+      tick();
+      if (pop_log.size() != 1 || pop_log[0] != ack_at[s]) fail("walk under reclaim: no pop");
+      if (fired_at[s] != now) fail("walk under reclaim: no expiry in the cycle after the ACK");
+      run_for(20);
+      vif.cfg.rto_init = 16'd3;
+      expect_reports(s, base, 2, "walk under reclaim");
+      if (pulse_log[s][$-1] != ack_at[s] + 5 || pulse_log[s][$] <= pulse_log[s][$-1]) begin
+        fail($sformatf("walk under reclaim: reports %0d and %0d cycles after the ACK",
+                       pulse_log[s][$-1] - ack_at[s], pulse_log[s][$] - ack_at[s]));
+      end
+      $display("[%0t] a go-back queued during its own walk reported after it, %0d and %0d cycles after the ACK",
+               $time, pulse_log[s][$-1] - ack_at[s], pulse_log[s][$] - ack_at[s]);
+      rtx_hold = 0;
+      settle(t);
+      settle(s);
+
       drain();
       ack_all_and_settle();
     endtask
@@ -2987,6 +3028,86 @@ package tb_rtx_pkg;
         run_for(10);
         $display("[%0t] walk stopped by %s: no report", $time, cause);
       end
+
+      // An ACK withdraws the only offer of a one-record go-back
+      s = 23;
+      send_segments(s, '{300});
+      rtx_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      expire(s);
+      wait_offer(s, 100);
+      ack_to(s, model.nxt[s]);
+      run_for(30);
+      expect_reports(s, base, 0, "only offer withdrawn");
+      if (vif.rtx_busy[s] || rtx_log.size() != 0) fail("only offer withdrawn: the go-back went on");
+      rtx_hold = 0;
+      $display("[%0t] one-record go-back ended by an ACK at its offer: no report", $time);
+      run_for(10);
+
+      // The popped resend is withdrawn in the cycle an ACK withdraws the last offer
+      s = 24;
+      send_segments(s, '{200, 300});
+      rtx_hold = 1;
+      rtx_note_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      expire(s);
+      wait_offer(s, 100);
+      pop_one(s);
+      cycle();
+      wait_offer(s, 100);
+      if (vif.rtx_req.seq != model.at_index(s, 1).seq) fail("void at the last offer: not record 2");
+      ack_to(s, model.nxt[s]);
+      rtx_withdraw_due = 1;
+      run_for(30);
+      if (ack_at[s] != withdrawn_at || rtx_log.size() != 1) begin
+        fail("void at the last offer: the ACK and the withdrawal are not in one cycle");
+      end
+      expect_reports(s, base, 0, "void at the last offer");
+      if (vif.rtx_busy[s] || vif.rtx_req_valid) fail("void at the last offer: the go-back went on");
+      rtx_note_hold = 0;
+      rtx_hold = 0;
+      $display("[%0t] last offer withdrawn in the cycle its only resend was withdrawn: no report",
+               $time);
+      run_for(10);
+
+      // CLOSED in the cycle the last record is popped
+      s = 25;
+      send_segments(s, '{150, 250});
+      rtx_hold = 1;
+      clear_rtx_log();
+      base = pulses[s];
+      expire(s);
+      wait_offer(s, 100);
+      pop_one(s);
+      while (rtx_session >= 0) cycle();
+      wait_offer(s, 100);
+      if (vif.rtx_req.seq != model.at_index(s, 1).seq) fail("CLOSED at the last pop: not record 2");
+      model.state[s] = TCP_CLOSED;
+      rtx_pop_now = 1;
+      cycle();
+      if (rtx_log.size() != 2 || pop_log[1] != now) fail("CLOSED at the last pop: no pop");
+      wait_rtx_idle(s, 500);
+      expect_reports(s, base, 0, "CLOSED at the last pop");
+      rtx_hold = 0;
+      open_due_session = s;
+      cycle();
+      model.state[s] = TCP_ESTABLISHED;
+      run_for(10);
+      $display("[%0t] CLOSED in the cycle of the last pop: no report", $time);
+
+      // A fast retransmit of the only record reports nothing
+      s = 26;
+      send_segments(s, '{400});
+      clear_rtx_log();
+      base = pulses[s];
+      dup_ack(s);
+      run_for(80);
+      if (rtx_log.size() != 1) fail("fast retransmit of the last record: not one resend");
+      expect_reports(s, base, 0, "fast retransmit of the last record");
+      $display("[%0t] fast retransmit of the only record: no report", $time);
+      settle(s);
 
       // A fast retransmit resends the head once and reports nothing
       s = 16;
