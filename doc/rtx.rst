@@ -600,8 +600,8 @@ These end without a pulse:
 * A fast retransmit walk.
 
 An OPEN of the session in the cycle that would raise the pulse withholds it.
-An expiry during the walk of its own session queues a second go-back, which
-reports after its own walk.
+An expiry during the walk of its session queues a second go-back, which
+waits for that walk to end and then reports on its own.
 
 ``wnd_refused_i`` comes from ``yl_tcp_state``, which records an ARM refused
 with ``REFUSE_WINDOW`` until ``snd_wnd`` changes (see :doc:`tcp_state`).
