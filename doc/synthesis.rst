@@ -187,7 +187,7 @@ Recovery and removal of the unit's flops are then checked. The reduced top of
 Synthesis results
 -----------------
 
-The figures below are from one run of ``make synth`` on commit 9e9f313, whose
+The figures below are from one run of ``make synth`` on commit 583be7b, whose
 RTL is that of this tree, on a shared machine with a layout job beside it.
 The design has no wire load model before placement, so routed slack will be
 lower.
@@ -198,31 +198,32 @@ lower.
    * - Quantity
      - Value
    * - cells (including 45 macros)
-     - 454,078
+     - 453,934
    * - flip-flops
-     - 53,738 (34,346 with reset)
+     - 53,770 (34,378 with reset)
    * - memory macros
      - 33 ``fakeram_256x128``, 10 ``fakeregfile_128x64``, 2 ``fakeram7_64x256``
    * - area
-     - 110,517 µm²
+     - 110,521 µm²
    * - worst setup slack, WC / BC
-     - +503.1 ps / +1226.2 ps
+     - +459.5 ps / +1195.2 ps
    * - worst hold slack, WC
      - −18.9 ps (81 endpoints, total −1504.6 ps)
    * - worst hold slack, BC
      - −10.0 ps (209 endpoints, total −1044.7 ps)
    * - run time, peak memory
-     - 24 min for Yosys, ABC and OpenSTA, 3.2 GB
+     - 29 min for Yosys, ABC and OpenSTA, 3.2 GB
 
 Setup is met at both corners. The worst path runs from ``strat_value_i`` into
-the fixup registers ``fix_q`` of ``u_spec_tx.u_late`` (29 cells, +503.1 ps).
-The next run from ``walk_session_o`` of ``u_rtx.u_timers`` through the
-reclaim hold into ``pop_q`` of ``u_rtx.u_records`` (+565.0 ps), and from
-``cand_session_o`` of ``u_spec_tx.u_arm`` into its own busy bits
-(+569.7 ps). The worst path of ``u_tx_sched`` runs from ``tx_take_o`` into
-``prep_desc_o`` (+637.4 ps). The RTL of ``yl_spec_tx`` is the same as in the
-run on commit f05bc56, which gave +576.0 ps on the first path, so the
-synthesis of an unchanged unit varies by about 70 ps from run to run.
+the fixup registers ``fix_q`` of ``u_spec_tx.u_late`` (33 cells, +459.5 ps).
+The next run from ``tx_note_o`` of ``u_tx_sched`` into ``avail_q`` of
+``u_tcp_state`` (+507.7 ps), and from ``walk_session_o`` of ``u_rtx.u_timers``
+into its own ``back_done_o`` register (+551.7 ps), through the acknowledged
+check of the walked record. The reclaim hold from ``walk_session_o`` into
+``pop_q`` of ``u_rtx.u_records`` has +590.1 ps. The RTL of ``yl_spec_late``
+did not change between the runs on commits f05bc56, 9e9f313 and 583be7b,
+which gave +576.0 ps, +503.1 ps and +459.5 ps on the first path, so the
+synthesis of an unchanged unit varies by about 120 ps from run to run.
 
 Hold fails before the clock tree is built, mostly where an input port drives a
 flop directly (``xgmii_rxd_i`` into ``u_mac_rx``, ``strat_op_i`` and
@@ -705,22 +706,22 @@ same in both.
      - see below
      - ``make unit_place UNIT=yl_spec_late``
    * - ``yl_rtx_timers``
-     - 33,467
-     - 2,353
+     - 33,636
+     - 2,385
      - 0
-     - 3,998
-     - +127.7 ps
-     - f05bc56
-     - 14 min, 0.9 GB
+     - 4,039
+     - +179.7 ps
+     - 583be7b
+     - 7 min, 0.9 GB
      - ``make unit_place UNIT=yl_rtx_timers``
    * - ``yl_tcp_state``
-     - 104,862
+     - 105,309
      - 13,167
      - 0
-     - 14,097
-     - +41.4 ps
-     - c007b58
-     - 1 h 8 min, 2.2 GB
+     - 14,131
+     - +145.0 ps
+     - 583be7b
+     - 27 min, 2.1 GB
      - ``make unit_place UNIT=yl_tcp_state UNIT_SESSIONS=32``
    * - ``yl_rtx_banks``
      - 70,475
@@ -811,13 +812,13 @@ logic in its arrival cycle: ``rx_word_i`` into ``rx_evt_o`` of
 ``rtx_req_pop_o`` of ``yl_tx_sched`` (+239.4 ps, with +456.2 ps for the worst
 path into a flop, ``kill_i`` to ``sel_q``), ``bind_field_i`` into ``fix_q``
 of ``yl_spec_late`` (+168.7 ps), ``ord_commit_i`` into ``bank_free_o`` of
-``yl_rtx_records`` (+605.8 ps), ``cmd_i`` into ``rto_q`` of
-``yl_rtx_timers`` (+127.7 ps), and ``cmd_i`` into the published state
-registers of ``yl_tcp_state`` (+41.4 ps). The figure of ``yl_spec_late`` is
+``yl_rtx_records`` (+605.8 ps), ``status_i`` into ``count_q`` of
+``yl_rtx_timers`` (+179.7 ps), and ``sess_cfg_i`` into the published state
+``status_o`` of ``yl_tcp_state`` (+145.0 ps). The figure of ``yl_spec_late`` is
 read from the global placement of its ``make pnr`` run, which uses the same
 config.
 
-``yl_rtx_timers`` has 4,656 pins, more than the 4,304 slots of a 40 % die at
+``yl_rtx_timers`` has 4,694 pins, more than the 4,304 slots of a 40 % die at
 the default pin spacing, so its config places them one track apart.
 
 ``yl_rtx_banks`` holds the 32 bank macros of 1,404 µm² each on a 365 µm die.
@@ -845,18 +846,16 @@ slack is +397.9 ps from ``bind_field_i`` and +360.5 ps from ``bind_value_i``
 gives every input the top's input delay of 470.6 ps, also ``init_i`` and
 ``desc_i``, which on the die come from registers of ``yl_spec_arm``.
 
-``yl_tcp_state`` was restructured so that no input selects a session through
-a wide multiplexer ahead of an add (see :doc:`tcp_state`). ``make unit_place
-UNIT=yl_tcp_state UNIT_SESSIONS=32`` on commit c007b58, whose RTL of the unit
-differs from this tree only in the place of two declarations, synthesizes
-it to 104,862 cells, of which 13,167 are flip-flops, in 14,097 µm², and
-places it on a 239 µm die (25 % utilization, pins one track apart). The worst
-WC setup slack after global placement is +41.4 ps with no failing endpoint,
-so the unit meets setup. The worst paths run from ``cmd_i`` into the
-published state registers. The run took 1 h 8 min on three cores of a loaded
-machine, 36 min of it in global placement, whose routability loop ended at a
-weighted routing congestion of 1.065 with a peak of 2.2 GB. The RTL before
-the restructuring placed at −216.9 ps on a 246 µm die.
+``yl_tcp_state`` is built so that no input selects a session through a wide
+multiplexer ahead of an add (see :doc:`tcp_state`). ``make unit_place
+UNIT=yl_tcp_state UNIT_SESSIONS=32`` on commit 583be7b synthesizes it to
+105,309 cells, of which 13,167 are flip-flops, in 14,131 µm², and places it
+on a 240 µm die (25 % utilization, pins one track apart). The worst WC setup
+slack after global placement is +145.0 ps with no failing endpoint, from
+``sess_cfg_i`` into ``status_o``, followed by ``tx_note_i`` into
+``avail_q`` (+158.2 ps). Global placement took 15 min of the 27 min run, and
+its routability loop ended at a weighted routing congestion of 1.063 with a
+peak of 2.1 GB.
 
 Reclaim hold path
 ~~~~~~~~~~~~~~~~~
@@ -877,25 +876,13 @@ setup slack.
      - Slack
      - Measured by
    * - ``walk_session_q`` to ``pop_q``, whole design, before placement
-     - +476.5 ps
-     - ``make synth`` on commit efcdd5b
-   * - the same path, whole design, before placement, with the timer step
-       decoded once
-     - +579.7 ps
-     - ``make synth`` on commit d4d24bd
-   * - the same path, whole design, before placement, with covered resends
-       withdrawn
-     - +604.8 ps
-     - ``make synth`` on commit f05bc56
-   * - the same path, whole design, before placement, RTL of the two units
-       unchanged
-     - +565.0 ps
-     - ``make synth`` on commit 9e9f313
+     - +590.1 ps
+     - ``make synth`` on commit 583be7b
    * - ``head_i`` to ``reclaim_hold_o``
-     - +535.1 ps
-     - ``make unit_place UNIT=yl_rtx_timers`` on commit f05bc56
+     - +469.2 ps
+     - ``make unit_place UNIT=yl_rtx_timers`` on commit 583be7b
    * - ``walk_session_q`` to ``reclaim_hold_o``
-     - +630.3 ps
+     - +583.7 ps
      - the same placement
    * - ``head_q`` to ``head_o``
      - +1569.8 ps
@@ -904,10 +891,10 @@ setup slack.
      - +831.5 ps
      - the same placement
    * - ``walk_session_q`` to ``pop_q``, sum of the placed halves
-     - +50.0 ps
+     - +3.4 ps
      - the two placements
    * - ``head_q`` to ``pop_q``, sum of the placed halves
-     - +112.8 ps
+     - +46.9 ps
      - the two placements
 
 The sums leave out the wire between the two units and add the worst bit of

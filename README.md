@@ -170,9 +170,9 @@ and the whole top is not laid out (see known issues).
 | invariants 1 and 4 and bounded scheduler blocking at two sessions | proved | invariants 1 and 4 unbounded by k-induction; scheduler ownership and reservation unbounded by abc pdr; every class bound and the per-session bounds, counted over consecutive eligible decisions, unbounded by k-induction at two and at three sessions, with the pure-ACK release free; 5 proofs, 132 s for the longest (`tx_sched`) in a `.ci/run` on two cores | `make formal` |
 | one-line RTL faults caught | every enabled row killed, proved equivalent or waived with a reason; every RTL file with logic has two enabled rows, one in control where it has a control line | all 82 rows run: 71 killed, 9 proved equivalent by eqy (18, 30, 42, 44, 55, 57, 58, 67, 71), 2 waived (16, 22), no listed survivor; every RTL file with logic has two enabled rows, and one in control where it has a control line | `make mutants` |
 | `.ci/run` from a clean clone with an empty HOME on two cores | under 60 minutes, aiming at half an hour | 44 minutes (43 min 34 s) on commit 1483dbc, passing: tests 10 min, formal 3 min, mutants 30 min, with the other cores of the machine idle | `.ci/run` under `taskset -c 0,1` |
-| clock, 425 MHz (2.353 ns), whole design before placement | no negative slack | setup +503.1 ps (WC, `strat_value_i` into `fix_q` of `yl_spec_late`), +1226.2 ps (BC); hold -18.9 ps on 81 endpoints (WC) and -10.0 ps on 209 (BC), input-to-flop paths before hold repair | `make synth` |
-| size at 32 sessions | | 454,078 cells, 53,738 flip-flops (34,346 with reset), 45 memory macros, 110,517 µm² | `make synth` |
-| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +239.4 ps, `yl_rtx_records` +605.8 ps, `yl_rtx_timers` +127.7 ps, `yl_spec_late` +140.8 ps, `yl_tcp_state` +41.4 ps, `yl_spec_build` +769.8 ps, `yl_spec_tpl` +920.5 ps, `yl_spec_arm` +210.3 ps, `yl_host_ingress` +362.5 ps, `yl_host_egress` +1154.5 ps, `yl_host_events` +603.7 ps, `yl_spec_hdr` +913.7 ps, `yl_host_regs` +436.3 ps; `yl_rtx_banks` -1262.1 ps (see known issues) | `make unit_place` |
+| clock, 425 MHz (2.353 ns), whole design before placement | no negative slack | setup +459.5 ps (WC, `strat_value_i` into `fix_q` of `yl_spec_late`), +1195.2 ps (BC); hold -18.9 ps on 81 endpoints (WC) and -10.0 ps on 209 (BC), input-to-flop paths before hold repair | `make synth` |
+| size at 32 sessions | | 453,934 cells, 53,770 flip-flops (34,378 with reset), 45 memory macros, 110,521 µm² | `make synth` |
+| units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +239.4 ps, `yl_rtx_records` +605.8 ps, `yl_rtx_timers` +179.7 ps, `yl_spec_late` +140.8 ps, `yl_tcp_state` +145.0 ps, `yl_spec_build` +769.8 ps, `yl_spec_tpl` +920.5 ps, `yl_spec_arm` +210.3 ps, `yl_host_ingress` +362.5 ps, `yl_host_egress` +1154.5 ps, `yl_host_events` +603.7 ps, `yl_spec_hdr` +913.7 ps, `yl_host_regs` +436.3 ps; `yl_rtx_banks` -1262.1 ps (see known issues) | `make unit_place` |
 | `yl_mac_tx` and `yl_mac_rx` alone, routed, port budget on `clk_io` | every net routed, no router DRC, no negative slack at WC and BC | not met: `yl_mac_tx` 4,962 nets, 0 DRC, setup +874.5 / +1348.1 ps, hold +35.5 / -14.7 ps (WC / BC); `yl_mac_rx` 4,955 nets, 0 DRC, setup +1054.7 / +1601.2 ps, hold +10.8 / -15.0 ps; hold fails at BC on flop-to-output paths | `make pnr` |
 | `yl_mac_tx` and `yl_mac_rx` alone, routed (older RTL, port budget on the ideal clock) | as above | `yl_mac_tx`: 5,338 nets, 0 DRC, setup +1033.5 / +1294.5 ps, hold +25.9 / +7.5 ps (WC / BC); `yl_mac_rx`: 5,363 nets, 0 DRC, setup +891.9 / +1666.3 ps, hold +38.2 / +5.8 ps | `make pnr` |
 | `yl_spec_late` alone, routed | as above | not met: 22,528 cells, 23,394 nets routed, 0 DRC, setup +105.5 / +976.5 ps, hold +29.7 / -7.4 ps (WC / BC); hold fails at BC on flop-to-output paths | `make pnr` |
@@ -210,7 +210,7 @@ Each line is a failing case, a missed target or a feature not yet built.
   whose last gate drives a long wire with about 1 ns of slew. The run stops
   before the flow's resizing step, and the unit has been placed once.
 - `yl_tcp_state` meets setup after global placement at 32 sessions by
-  +41.4 ps on a congested die (routing congestion 1.065 at the end of global
+  +145.0 ps on a congested die (routing congestion 1.063 at the end of global
   placement), and has not been routed.
 - The SDC gives the clock tree 150 ps of insertion delay at both corners.
   The tree built for `yl_spec_late` has 190 to 229 ps at WC and 120 to 150
@@ -245,10 +245,10 @@ Each line is a failing case, a missed target or a feature not yet built.
   and mutant 71 with the units below `yl_toe` read as black boxes.
 - The reclaim hold that lets order room follow the ACKs during a go-back
   puts a 32:1 multiplexer and a 6-bit compare ahead of the reclaim pick,
-  across `yl_rtx_timers` and `yl_rtx_records`. It is the second worst path
-  of `make synth` (+565.0 ps before placement), and no layout times it
-  whole. The two placed halves add up to +50.0 ps at WC without the wire
-  between the units (Synthesis and layout, Reclaim hold path).
+  across `yl_rtx_timers` and `yl_rtx_records`. It has +590.1 ps in
+  `make synth`, before placement, and no layout times it whole. The two
+  placed halves add up to +3.4 ps at WC without the wire between the units
+  (Synthesis and layout, Reclaim hold path).
 - In the kill tests at the commit point, a kill meant for the commit point
   or the cycle after it is only known to lie in one of those two cycles,
   because no port shows the kill cycle of a frame that completes more
