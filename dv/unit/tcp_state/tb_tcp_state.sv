@@ -1128,7 +1128,7 @@ module tb_tcp_state;
     endfunction
 
     // Present a receive event with its header the given number of cycles ahead
-    task send_rx_ahead(rx_event_t e, int ahead);
+    task send_rx_ahead(rx_event_t e, int ahead, logic back_done = 0);
       cycle_in_t in;
       in = idle_in();
       in.hdr_valid = 1;
@@ -1138,11 +1138,17 @@ module tb_tcp_state;
       in = idle_in();
       in.rx_valid = 1;
       in.rx = e;
+      in.back_done[e.session] = back_done;
       step(in);
     endtask
 
     task send_rx(rx_event_t e);
       send_rx_ahead(e, 1);
+    endtask
+
+    // Present a receive event in the cycle its session's go-back ends
+    task send_rx_beside_back_done(rx_event_t e);
+      send_rx_ahead(e, 1, 1);
     endtask
 
     // Present a receive event without a header
@@ -1179,6 +1185,16 @@ module tb_tcp_state;
       send_back_done(s);
     endtask
 
+    // Expire the timer and present the later inputs offset cycles on, beside it at offset 0
+    task send_timer_then(int s, tmr_kind_e kind, cycle_in_t later, int offset);
+      cycle_in_t in;
+      for (int k = 0; k <= offset; k++) begin
+        in = k == offset ? later : idle_in();
+        if (k == 0) in.tmr = '{valid: 1, kind: kind, session: session_t'(s)};
+        step(in);
+      end
+    endtask
+
     function tx_note_t make_note(int s, tx_class_e cls, ctl_kind_e kind, seq_t seq, len_t len,
                                  seq_t ack);
       tx_note_t n;
@@ -1198,9 +1214,10 @@ module tb_tcp_state;
     endfunction
 
     // Note a frame taken earlier
-    task send_taken_note(tx_note_t n);
+    task send_taken_note(tx_note_t n, logic back_done = 0);
       cycle_in_t in = idle_in();
       in.note = n;
+      in.back_done[n.session] = back_done;
       step(in);
     endtask
 
@@ -1216,6 +1233,12 @@ module tb_tcp_state;
       send_taken_note(n);
     endtask
 
+    // Take a frame, then note it in the cycle its session's go-back ends
+    task send_note_beside_back_done(tx_note_t n);
+      send_take(n);
+      send_taken_note(n, 1);
+    endtask
+
     // Raise a taken frame's kind again before its note, and expect exactly one more frame of
     // that kind owed. A FIN is raised by the end of a go-back, other kinds by the expiry.
     task expect_again_after_take(int s, tx_note_t n, tmr_kind_e expiry, string what);
@@ -1225,10 +1248,7 @@ module tb_tcp_state;
       idle(env.settle_cycles);
       send_taken_note(n);
       idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == n.kind, {"second ", what, " owed"});
-      serve(s);
-      idle(1);
-      expect_true(!vif.ctl_req[s], {"second ", what, " sent"});
+      send_owed(s, n.kind, {"second ", what, " owed"}, {"second ", what, " sent"});
     endtask
 
     // Send what the unit asks for, as the scheduler would
@@ -1275,6 +1295,34 @@ module tb_tcp_state;
       if (!cond) fail(what);
     endtask
 
+    function logic requested(int s, ctl_kind_e kind);
+      return vif.ctl_req[s] && vif.ctl_kind[s] == kind;
+    endfunction
+
+    // Send the owed frame of a kind, and expect nothing owed after it
+    task send_owed(int s, ctl_kind_e kind, string owed, string sent);
+      expect_true(requested(s, kind), owed);
+      serve(s);
+      idle(1);
+      expect_true(!vif.ctl_req[s], sent);
+    endtask
+
+    // Expect no control request in any of the next cycles
+    task expect_quiet(int s, int cycles, string what);
+      for (int i = 0; i < cycles; i++) begin
+        idle(1);
+        expect_true(!vif.ctl_req[s], $sformatf("%s, cycle %0d", what, i + 1));
+      end
+    endtask
+
+    // Expect no request of one kind in any of the next cycles
+    task expect_withheld(int s, ctl_kind_e kind, int cycles, string what);
+      for (int i = 0; i < cycles; i++) begin
+        idle(1);
+        expect_true(!requested(s, kind), $sformatf("%s, cycle %0d", what, i + 1));
+      end
+    endtask
+
     // Bring a session to ESTABLISHED
     task establish(int s, seq_t peer_isn, logic [15:0] wnd, logic scale, logic [3:0] shift);
       rx_event_t e;
@@ -1294,6 +1342,31 @@ module tb_tcp_state;
       serve(s);
       idle(1);
       expect_true(!vif.ctl_req[s], "nothing owed after the handshake ACK");
+    endtask
+
+    // Send data and then the FIN, which leaves the session in FIN_WAIT_1
+    task close_after_data(int s, seq_t peer_isn, int len);
+      establish(s, peer_isn, 16'd8000, 0, 0);
+      commit(s, len);
+      serve(s);
+      idle(1);
+      send_cmd(s, CMD_CLOSE);
+      idle(env.settle_cycles);
+      expect_true(requested(s, CTL_FIN), "first FIN owed");
+      serve(s);
+      idle(env.settle_cycles);
+      expect_true(vif.status[s].state == TCP_FIN_WAIT_1 && !vif.ctl_req[s],
+                  "FIN_WAIT_1, nothing owed");
+    endtask
+
+    // Bring a session to ESTABLISHED with its window refused and a probe owed
+    task refuse_and_probe(int s, seq_t peer_isn, logic [15:0] wnd);
+      establish(s, peer_isn, wnd, 0, 0);
+      refuse_window(s);
+      idle(1);
+      send_timer(s, TMR_PROBE);
+      idle(env.settle_cycles);
+      expect_true(requested(s, CTL_PROBE), "probe owed after the refusal");
     endtask
 
     // Random stream
@@ -2775,63 +2848,40 @@ module tb_tcp_state;
       int       s = 5;
       tx_note_t n;
       $display("fin_resend_held_by_rtx: a go-back ending while rtx_busy is high holds the FIN");
-      establish(s, 32'h1500_0000, 16'd8000, 0, 0);
-      commit(s, 300);
-      serve(s);
-      idle(1);
-      send_cmd(s, CMD_CLOSE);
-      idle(env.settle_cycles);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "first FIN owed");
-      serve(s);
-      idle(env.settle_cycles);
-      expect_true(vif.status[s].state == TCP_FIN_WAIT_1, "FIN_WAIT_1");
+      close_after_data(s, 32'h1500_0000, 300);
 
       // Expire the timer with its go-back pending, then end the go-back while rtx_busy stays high
       cur_rtx_busy[s] = 1;
       go_back(s);
-      for (int i = 0; i < 40; i++) begin
-        idle(1);
-        expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN),
-                    $sformatf("no FIN resend while rtx_busy, %0d cycles after the go-back", i + 1));
-      end
+      expect_withheld(s, CTL_FIN, 40, "no FIN resend while rtx_busy after the go-back");
       cur_rtx_busy[s] = 0;
       idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend once rtx_busy falls");
+      expect_true(requested(s, CTL_FIN), "FIN resend once rtx_busy falls");
 
       $display("fin_resend_held_by_rtx: rtx_busy rising again takes back the owed resend");
       cur_rtx_busy[s] = 1;
       idle(1);
-      expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN), "resend held again");
+      expect_true(!requested(s, CTL_FIN), "resend held again");
       idle(5);
-      expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN), "resend still held");
+      expect_true(!requested(s, CTL_FIN), "resend still held");
       cur_rtx_busy[s] = 0;
       idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "resend owed again");
-      serve(s);
-      idle(1);
-      expect_true(!vif.ctl_req[s], "FIN resent once");
+      send_owed(s, CTL_FIN, "resend owed again", "FIN resent once");
 
       $display("fin_resend_held_by_rtx: a resend raised after the take of another waits as well");
       send_back_done(s);
       idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed");
+      expect_true(requested(s, CTL_FIN), "FIN resend owed");
       n = make_note(s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0, vif.status[s].rcv_nxt);
       send_take(n);
       cur_rtx_busy[s] = 1;
       go_back(s);
       idle(env.settle_cycles);
       send_taken_note(n);
-      for (int i = 0; i < 20; i++) begin
-        idle(1);
-        expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN),
-                    "second resend held while rtx_busy");
-      end
+      expect_withheld(s, CTL_FIN, 20, "second resend held while rtx_busy");
       cur_rtx_busy[s] = 0;
       idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "second resend after rtx_busy");
-      serve(s);
-      idle(1);
-      expect_true(!vif.ctl_req[s], "second resend sent");
+      send_owed(s, CTL_FIN, "second resend after rtx_busy", "second resend sent");
 
       $display("fin_resend_held_by_rtx: the ACK of the FIN drops a held resend");
       cur_rtx_busy[s] = 1;
@@ -2848,68 +2898,32 @@ module tb_tcp_state;
     // A FIN is resent when its go-back passed its last segment, never by the expiry itself
     task test_fin_resend_after_back_done();
       int        s = 10;
-      cycle_in_t in;
-      rx_event_t e;
+      cycle_in_t later;
       tx_note_t  n;
       $display("fin_resend_after_back_done: an RTO expiry alone resends no FIN");
-      establish(s, 32'h1800_0000, 16'd8000, 0, 0);
-      commit(s, 200);
-      serve(s);
-      idle(1);
-      send_cmd(s, CMD_CLOSE);
-      idle(env.settle_cycles);
-      serve(s);
-      idle(env.settle_cycles);
-      expect_true(vif.status[s].state == TCP_FIN_WAIT_1 && !vif.ctl_req[s],
-                  "FIN_WAIT_1, nothing owed");
+      close_after_data(s, 32'h1800_0000, 200);
       send_timer(s, TMR_RTO);
-      for (int i = 0; i < env.settle_cycles + 20; i++) begin
-        idle(1);
-        expect_true(!vif.ctl_req[s],
-                    $sformatf("no FIN resend %0d cycles after the expiry, before the go-back ends",
-                              i + 1));
-      end
+      expect_quiet(s, env.settle_cycles + 20,
+                   "no FIN resend after the expiry, before the go-back ends");
 
       $display("fin_resend_after_back_done: the end of the go-back resends the FIN once");
       send_back_done(s);
       idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend after back_done");
-      serve(s);
-      idle(1);
-      expect_true(!vif.ctl_req[s], "FIN resent once");
+      send_owed(s, CTL_FIN, "FIN resend after back_done", "FIN resent once");
       idle(env.settle_cycles);
       expect_true(!vif.ctl_req[s], "no second FIN resend");
 
       $display("fin_resend_after_back_done: a go-back end beside the ACK of the data resends the FIN");
-      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt - 1, 16'd8000, 0);
-      in = idle_in();
-      in.hdr_valid = 1;
-      in.hdr = header_of(e);
-      step(in);
-      in = idle_in();
-      in.rx_valid = 1;
-      in.rx = e;
-      in.back_done[s] = 1;
-      step(in);
+      send_rx_beside_back_done(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv,
+                                       model.sess[s].nxt - 1, 16'd8000, 0));
       idle(1);
       expect_true(vif.status[s].snd_una == vif.status[s].snd_nxt - 1 &&
                   vif.status[s].state == TCP_FIN_WAIT_1, "data acknowledged, FIN not");
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed");
-      serve(s);
-      idle(1);
-      expect_true(!vif.ctl_req[s], "FIN resent");
+      send_owed(s, CTL_FIN, "FIN resend owed", "FIN resent");
 
       $display("fin_resend_after_back_done: a go-back end beside the ACK of the FIN resends nothing");
-      e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0);
-      in = idle_in();
-      in.hdr_valid = 1;
-      in.hdr = header_of(e);
-      step(in);
-      in = idle_in();
-      in.rx_valid = 1;
-      in.rx = e;
-      in.back_done[s] = 1;
-      step(in);
+      send_rx_beside_back_done(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv,
+                                       model.sess[s].nxt, 16'd8000, 0));
       idle(1);
       expect_true(vif.status[s].state == TCP_FIN_WAIT_2 && !vif.ctl_req[s],
                   "FIN_WAIT_2, no FIN resend");
@@ -2928,13 +2942,9 @@ module tb_tcp_state;
       expect_true(vif.data_req[s] && vif.status[s].close_pending, "data ahead of the FIN");
       serve(s);
       idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "first FIN owed");
+      expect_true(requested(s, CTL_FIN), "first FIN owed");
       n = make_note(s, CLS_CTRL, CTL_FIN, vif.status[s].commit_tail, '0, vif.status[s].rcv_nxt);
-      send_take(n);
-      in = idle_in();
-      in.note = n;
-      in.back_done[s] = 1;
-      step(in);
+      send_note_beside_back_done(n);
       idle(env.settle_cycles);
       expect_true(vif.status[s].state == TCP_FIN_WAIT_1 && !vif.ctl_req[s],
                   "no FIN resend after the first FIN");
@@ -2942,36 +2952,21 @@ module tb_tcp_state;
       $display("fin_resend_after_back_done: a go-back end beside a resend's note raises one more");
       send_back_done(s);
       idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed");
-      send_take(n);
-      in = idle_in();
-      in.note = n;
-      in.back_done[s] = 1;
-      step(in);
+      expect_true(requested(s, CTL_FIN), "FIN resend owed");
+      send_note_beside_back_done(n);
       idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "one more FIN resend owed");
-      serve(s);
-      idle(1);
-      expect_true(!vif.ctl_req[s], "FIN resent");
+      send_owed(s, CTL_FIN, "one more FIN resend owed", "FIN resent");
 
       // Place the go-back end from the cycle of the expiry on, across the RTO injection
       $display("fin_resend_after_back_done: a go-back end around the RTO injection resends the FIN");
+      later = idle_in();
+      later.back_done[s] = 1;
       for (int offset = 0; offset <= 6; offset++) begin
-        in = idle_in();
-        in.tmr = '{valid: 1, kind: TMR_RTO, session: session_t'(s)};
-        in.back_done[s] = offset == 0;
-        step(in);
-        for (int k = 1; k <= offset; k++) begin
-          in = idle_in();
-          in.back_done[s] = k == offset;
-          step(in);
-        end
+        send_timer_then(s, TMR_RTO, later, offset);
         idle(env.settle_cycles);
-        expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN,
-                    $sformatf("FIN resend owed, back_done %0d cycles after the expiry", offset));
-        serve(s);
-        idle(1);
-        expect_true(!vif.ctl_req[s], "FIN resent");
+        send_owed(s, CTL_FIN,
+                  $sformatf("FIN resend owed, back_done %0d cycles after the expiry", offset),
+                  "FIN resent");
       end
 
       $display("fin_resend_after_back_done: a go-back end in LAST_ACK resends the FIN");
@@ -2988,7 +2983,7 @@ module tb_tcp_state;
       expect_true(vif.status[s].state == TCP_LAST_ACK && !vif.ctl_req[s], "LAST_ACK");
       send_back_done(s);
       idle(1);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN resend owed in LAST_ACK");
+      expect_true(requested(s, CTL_FIN), "FIN resend owed in LAST_ACK");
       serve(s);
       idle(1);
       send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd8000, 0));
@@ -3002,38 +2997,23 @@ module tb_tcp_state;
     // A segment sent while a probe is owed withdraws it for good
     task test_probe_dropped_by_data();
       int        s = 8;
-      cycle_in_t in;
+      cycle_in_t later;
       tx_note_t  n;
       $display("probe_dropped_by_data: a segment sent while a probe is owed withdraws the probe");
-      establish(s, 32'h1b00_0000, 16'd2000, 0, 0);
-      refuse_window(s);
-      idle(1);
-      send_timer(s, TMR_PROBE);
-      idle(env.settle_cycles);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "probe owed after the refusal");
+      refuse_and_probe(s, 32'h1b00_0000, 16'd2000);
       commit(s, 300);
       idle(1);
-      expect_true(vif.data_req[s] && vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE,
-                  "segment and probe both owed");
+      expect_true(vif.data_req[s] && requested(s, CTL_PROBE), "segment and probe both owed");
       serve(s);
-      for (int i = 0; i < 8; i++) begin
-        idle(1);
-        expect_true(!vif.ctl_req[s], $sformatf("no probe %0d cycles after the segment", i + 1));
-      end
+      expect_quiet(s, 8, "no probe after the segment");
       send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd2000, 0));
       idle(1);
       expect_true(vif.status[s].snd_una == vif.status[s].snd_nxt && vif.wnd_refused[s],
                   "segment acknowledged, the refusal kept");
-      for (int i = 0; i < env.settle_cycles; i++) begin
-        idle(1);
-        expect_true(!vif.ctl_req[s], "the withdrawn probe does not come back");
-      end
+      expect_quiet(s, env.settle_cycles, "the withdrawn probe does not come back");
       send_timer(s, TMR_PROBE);
       idle(env.settle_cycles);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "a new expiry probes again");
-      serve(s);
-      idle(1);
-      expect_true(!vif.ctl_req[s], "probe sent");
+      send_owed(s, CTL_PROBE, "a new expiry probes again", "probe sent");
 
       // Place the segment's note from the cycle of the expiry on, across the probe injection
       $display("probe_dropped_by_data: a segment noted around the probe injection");
@@ -3043,29 +3023,17 @@ module tb_tcp_state;
         n = make_note(s, CLS_DATA, CTL_ACK, vif.status[s].snd_nxt, cur_unsent_len[s],
                       vif.status[s].rcv_nxt);
         send_take(n);
-        in = idle_in();
-        in.tmr = '{valid: 1, kind: TMR_PROBE, session: session_t'(s)};
-        if (offset == 0) in.note = n;
-        step(in);
-        for (int k = 1; k <= offset; k++) begin
-          in = idle_in();
-          if (k == offset) in.note = n;
-          step(in);
-        end
-        for (int i = 0; i < env.settle_cycles; i++) begin
-          idle(1);
-          expect_true(!vif.ctl_req[s],
-                      $sformatf("no probe while outstanding, noted %0d cycles after the expiry",
-                                offset));
-        end
+        later = idle_in();
+        later.note = n;
+        send_timer_then(s, TMR_PROBE, later, offset);
+        expect_quiet(s, env.settle_cycles,
+                     $sformatf("no probe while outstanding, noted %0d cycles after the expiry",
+                               offset));
         send_rx(segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].nxt, 16'd2000,
                         0));
-        for (int i = 0; i < env.settle_cycles; i++) begin
-          idle(1);
-          expect_true(!vif.ctl_req[s],
-                      $sformatf("no probe once acknowledged, noted %0d cycles after the expiry",
-                                offset));
-        end
+        expect_quiet(s, env.settle_cycles,
+                     $sformatf("no probe once acknowledged, noted %0d cycles after the expiry",
+                               offset));
       end
     endtask
 
@@ -3076,15 +3044,10 @@ module tb_tcp_state;
       rx_event_t e;
       tx_note_t  n;
       $display("probe_after_fin_note: a probe owed when the FIN is noted is dropped at the note");
-      establish(s, 32'h1600_0000, 16'd128, 0, 0);
-      refuse_window(s);
-      idle(1);
-      send_timer(s, TMR_PROBE);
-      idle(env.settle_cycles);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE, "probe owed after the refusal");
+      refuse_and_probe(s, 32'h1600_0000, 16'd128);
       send_cmd(s, CMD_CLOSE);
       idle(env.settle_cycles);
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_FIN, "FIN requested ahead of the probe");
+      expect_true(requested(s, CTL_FIN), "FIN requested ahead of the probe");
 
       // Note the FIN while a header of the session waits, which holds the FIN's injection
       e = segment(s, flags_of(1, 0, 0, 0), model.sess[s].rcv, model.sess[s].una, 16'd128, 600);
@@ -3098,19 +3061,14 @@ module tb_tcp_state;
       for (int i = 0; i < 8; i++) begin
         idle(1);
         expect_true(vif.status[s].state == TCP_ESTABLISHED, "FIN injection held by the header");
-        expect_true(!(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_PROBE),
-                    $sformatf("no probe %0d cycles after the FIN's note", i + 1));
+        expect_true(!requested(s, CTL_PROBE), $sformatf("no probe %0d cycles after the FIN's note",
+                                                        i + 1));
       end
-      in = idle_in();
-      in.rx_valid = 1;
-      in.rx = e;
-      step(in);
+      send_rx_alone(e);
       idle(env.settle_cycles);
       expect_true(vif.status[s].state == TCP_FIN_WAIT_1, "FIN_WAIT_1 after the segment");
-      expect_true(vif.ctl_req[s] && vif.ctl_kind[s] == CTL_ACK, "only the ACK of the data owed");
-      serve(s);
-      idle(1);
-      expect_true(!vif.ctl_req[s], "nothing owed once the data is acknowledged");
+      send_owed(s, CTL_ACK, "only the ACK of the data owed",
+                "nothing owed once the data is acknowledged");
       send_timer(s, TMR_PROBE);
       idle(env.settle_cycles);
       expect_true(!vif.ctl_req[s], "no probe from an expiry after the FIN");
