@@ -668,15 +668,14 @@ endtask
 
 // FIN resend beside a stalled go-back
 
-// Cycles after its expiry tick by which a FIN resend on an idle port has started, well inside the
-// stall, and cycles from the expiry to the CANCEL that ends the stall
-localparam int FIN_ONLY_LIMIT = tick_period;
+// Cycles from the expiry to the CANCEL that ends the stall. A FIN resend on an idle port starts
+// within one tick period of its expiry tick, well inside the stall.
 localparam int FIN_STALL = 1500;
 
 // The armed session holds an unacknowledged order, so its go-back waits while its frame stays armed and
 // the walk engine has nothing else to serve. The closing session sends its FIN offset cycles after the
 // armed session's order is queued, and only the FIN is outstanding at its expiry. Its go-back has no
-// segment to walk, so the FIN resend must start within FIN_ONLY_LIMIT cycles of the expiry tick. A trial
+// segment to walk, so the FIN resend must start within one tick period of the expiry tick. A trial
 // reaches the case when the expiry falls after the armed session's own.
 task automatic fin_only_trial(toe_session armed, toe_session f, int offset, output bit reached);
   yl_strat_request arm;
@@ -763,9 +762,9 @@ task automatic fin_only_trial(toe_session armed, toe_session f, int offset, outp
                      (resend < 0) ? -1 : wire_starts[resend]));
   if (resend < 0)
     fin_fail($sformatf("%s: no FIN resend after the expiry on the tick at %0d", tag, expiry));
-  else if (wire_starts[resend] < expiry || wire_starts[resend] > expiry + FIN_ONLY_LIMIT)
+  else if (wire_starts[resend] < expiry || wire_starts[resend] > expiry + tick_period)
     fin_fail($sformatf("%s: FIN resent at cycle %0d, %0d cycles after the expiry tick %0d (limit %0d)%s", tag,
-                       wire_starts[resend], wire_starts[resend] - expiry, expiry, FIN_ONLY_LIMIT,
+                       wire_starts[resend], wire_starts[resend] - expiry, expiry, tick_period,
                        (wire_starts[resend] > cancel) ? ", after the CANCEL that let the armed session's go-back go on" : ""));
   fin_finish(f, events_from);
 endtask
