@@ -336,6 +336,7 @@ package tb_rtx_pkg;
     longint           end_count           [   END_KINDS];
     longint           pulses              [NUM_SESSIONS];
     longint           pulse_log           [NUM_SESSIONS] [$];
+    longint           report_base         [NUM_SESSIONS];
     longint           ack_at              [NUM_SESSIONS];
     bit               in_drive;
     int               open_due_session;
@@ -415,17 +416,18 @@ package tb_rtx_pkg;
       open_due_session = -1;
       for (int k = 0; k < END_KINDS; k++) end_count[k] = 0;
       for (int s = 0; s < NUM_SESSIONS; s++) begin
-        w_back[s]   = 0;
-        w_fast[s]   = 0;
-        w_wire[s]   = 0;
-        w_done[s]   = 0;
-        w_head[s]   = 0;
-        w_sent[s]   = 0;
-        fire_now[s] = 0;
-        pulses[s]   = 0;
-        ack_at[s]   = -1;
-        fired_at[s] = -1;
-        late_at[s]  = -1;
+        w_back[s]      = 0;
+        w_fast[s]      = 0;
+        w_wire[s]      = 0;
+        w_done[s]      = 0;
+        w_head[s]      = 0;
+        w_sent[s]      = 0;
+        fire_now[s]    = 0;
+        pulses[s]      = 0;
+        report_base[s] = 0;
+        ack_at[s]      = -1;
+        fired_at[s]    = -1;
+        late_at[s]     = -1;
       end
       for (int s = 0; s < NUM_SESSIONS; s++) begin
         timer_clear(s);
@@ -1048,9 +1050,11 @@ package tb_rtx_pkg;
       rtx_offer_seen = vif.rtx_req_valid && !vif.rtx_req_pop;
     endfunction
 
+    // Clear the resend log and count end reports from here
     function void clear_rtx_log();
       rtx_log.delete();
       pop_log.delete();
+      mark_reports();
     endfunction
 
 
@@ -2663,6 +2667,14 @@ package tb_rtx_pkg;
       run_for(5);
     endtask
 
+    // Send segments of two sessions one tick apart, so that their timers expire apart
+    task automatic send_staggered(int first, int unsigned first_lens[$], int second,
+                                  int unsigned second_lens[$]);
+      send_segments(first, first_lens);
+      tick();
+      send_segments(second, second_lens);
+    endtask
+
     // Put a lone FIN of one session on the wire, with no record outstanding
     task automatic send_fin(int s);
       if (model.una[s] != model.nxt[s]) fail($sformatf("session %0d has data outstanding", s));
@@ -2688,6 +2700,23 @@ package tb_rtx_pkg;
       end
     endtask
 
+    // Wait for an offer of one session and check that it is the given record
+    task automatic wait_offer_of(int s, int index, string what);
+      wait_offer(s, 100);
+      if (vif.rtx_req.seq != model.at_index(s, index).seq) begin
+        fail($sformatf("%s: the offer is not record %0d", what, index));
+      end
+    endtask
+
+    // Expire the timer of one session and hold its go-back at the first offer
+    task automatic hold_first_offer(int s, bit hold_notes);
+      rtx_hold = 1;
+      rtx_note_hold = hold_notes;
+      clear_rtx_log();
+      expire(s);
+      wait_offer(s, 100);
+    endtask
+
     // Let exactly one more resend of one session be popped, then hold the others
     task automatic pop_one(int s);
       longint start;
@@ -2703,6 +2732,14 @@ package tb_rtx_pkg;
       if (rtx_log[$].session != session_t'(s)) fail("a resend of another session was popped");
     endtask
 
+    // Open a session in the next cycle, which leaves it in SYN_SENT
+    task automatic open_next(int s);
+      open_due_session = s;
+      cycle();
+      model.state[s] = TCP_SYN_SENT;
+    endtask
+
+    // Check that one logged resend is the given record of a session
     function void expect_logged(int position, int s, int index, string what);
       tb_record rec;
       rec = model.at_index(s, index);
@@ -2712,14 +2749,20 @@ package tb_rtx_pkg;
       end
     endfunction
 
-    function void expect_reports(int s, longint base, int count, string what);
-      if (pulses[s] - base != count) begin
-        fail($sformatf("%s: %0d end reports of session %0d, expected %0d", what, pulses[s] - base,
-                       s, count));
+    // Count end reports from this cycle on
+    function void mark_reports();
+      for (int s = 0; s < NUM_SESSIONS; s++) report_base[s] = pulses[s];
+    endfunction
+
+    // Check the number of end reports of one session since the last mark
+    function void expect_reports(int s, int count, string what);
+      if (pulses[s] - report_base[s] != count) begin
+        fail($sformatf("%s: %0d end reports of session %0d, expected %0d", what,
+                       pulses[s] - report_base[s], s, count));
       end
     endfunction
 
-    // The report of a go-back that ended at the pop of its last record
+    // Check for the report of a go-back that ended at the pop of its last record
     function void expect_report_after_pop(int s, int position, string what);
       bit found;
       found = 0;
@@ -2730,12 +2773,83 @@ package tb_rtx_pkg;
       end
     endfunction
 
+    // Check the resends of a go-back in record order and its report after the last pop
+    function void expect_goback(int position, int s, int first, int count, string what);
+      for (int i = 0; i < count; i++) expect_logged(position + i, s, first + i, what);
+      expect_report_after_pop(s, position + count - 1, what);
+    endfunction
+
+    // Check that a go-back ended with no report and left nothing behind but its popped resends
+    function void expect_walk_gone(int s, int resends, string what);
+      expect_reports(s, 0, what);
+      if (vif.rtx_busy[s] || vif.rtx_req_valid || rtx_log.size() != resends) begin
+        fail($sformatf("%s: the go-back went on", what));
+      end
+    endfunction
+
+    // Expire a lone FIN of one session and check its report 2 cycles after the expiry
+    task automatic expire_lone_fin(int s, longint cycles, string what);
+      mark_reports();
+      expire(s);
+      run_for(cycles);
+      expect_reports(s, 1, what);
+      if (pulse_log[s][$] != fired_at[s] + 2) begin
+        fail($sformatf("%s: report not 2 cycles after the expiry", what));
+      end
+    endtask
+
+    // Resend the head of one session on a third duplicate ACK, with no report
+    task automatic fast_retransmit_once(int s, int unsigned lens[$], string what);
+      send_segments(s, lens);
+      clear_rtx_log();
+      dup_ack(s);
+      run_for(80);
+      if (rtx_log.size() != 1) fail($sformatf("%s: not one resend", what));
+      expect_logged(0, s, 0, what);
+      expect_reports(s, 0, what);
+      $display("[%0t] %s: no report", $time, what);
+      settle(s);
+    endtask
+
+    // Expire the timer of one session and check the go-back that follows, with nothing held
+    task automatic run_goback(int s, int first, int count, string what);
+      expire(s);
+      run_for(2);
+      wait_rtx_idle(s, 1000);
+      if (rtx_log.size() != count) fail($sformatf("%s: not %0d resends", what, count));
+      expect_goback(0, s, first, count, what);
+      expect_reports(s, 1, what);
+    endtask
+
+    // Release the held walk and check that the go-backs of two sessions with 2 records each
+    // followed one another, each with its report
+    task automatic release_pair(int first, int second, string what);
+      rtx_hold = 0;
+      wait_rtx_idle(first, 2000);
+      wait_rtx_idle(second, 2000);
+      if (rtx_log.size() != 4) fail($sformatf("%s: not 4 resends", what));
+      expect_goback(0, first, 0, 2, "first walk");
+      expect_goback(2, second, 0, 2, what);
+      expect_reports(first, 1, "first walk");
+      expect_reports(second, 1, what);
+    endtask
+
+    // Acknowledge every record of one session at the first offer of its go-back
+    task automatic ack_first_offer(int s, int unsigned lens[$], longint cycles, string what);
+      send_segments(s, lens);
+      hold_first_offer(s, 0);
+      ack_to(s, model.nxt[s]);
+      run_for(cycles);
+      expect_walk_gone(s, 0, what);
+      rtx_hold = 0;
+      $display("[%0t] %s: no report", $time, what);
+      run_for(10);
+    endtask
+
     // Go-backs that report their end on back_done_o
     task automatic test_goback_done();
       int s;
       int t;
-      longint base;
-      longint base_t;
       timers_on = 1;
       tick_period = 0;
 
@@ -2743,51 +2857,34 @@ package tb_rtx_pkg;
       s = 2;
       send_segments(s, '{100, 200, 300});
       clear_rtx_log();
-      base = pulses[s];
-      expire(s);
-      run_for(2);
-      wait_rtx_idle(s, 1000);
-      for (int i = 0; i < 3; i++) expect_logged(i, s, i, "go-back");
-      if (rtx_log.size() != 3) fail("go-back: not 3 resends");
-      expect_reports(s, base, 1, "go-back");
-      expect_report_after_pop(s, 2, "go-back");
+      run_goback(s, 0, 3, "go-back");
       $display("[%0t] go-back of 3 records reported its end 1 cycle after its last pop", $time);
       settle(s);
 
       // A second expiry during the walk queues a second go-back with its own report
       s = 3;
       send_segments(s, '{120, 140, 160});
-      rtx_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      expire(s);
-      wait_offer(s, 100);
+      hold_first_offer(s, 0);
       expire(s);
       run_for(20);
-      expect_reports(s, base, 0, "walk held at its first offer");
+      expect_reports(s, 0, "walk held at its first offer");
       rtx_hold = 0;
       wait_rtx_idle(s, 2000);
       if (rtx_log.size() != 6) fail($sformatf("two go-backs: %0d resends", rtx_log.size()));
-      for (int i = 0; i < 6; i++) expect_logged(i, s, i % 3, "two go-backs");
-      expect_reports(s, base, 2, "two go-backs");
-      expect_report_after_pop(s, 2, "first of two go-backs");
-      expect_report_after_pop(s, 5, "second of two go-backs");
+      expect_goback(0, s, 0, 3, "first of two go-backs");
+      expect_goback(3, s, 0, 3, "second of two go-backs");
+      expect_reports(s, 2, "two go-backs");
       $display("[%0t] an expiry during the walk gave a second go-back and a second report", $time);
       settle(s);
 
-      // The records after the first resend are acknowledged base the walk checks them
+      // The records after the first resend are acknowledged before the walk checks them
       s = 4;
       send_segments(s, '{200, 200, 200});
-      rtx_hold = 1;
-      rtx_note_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      expire(s);
-      wait_offer(s, 100);
+      hold_first_offer(s, 1);
       pop_one(s);
       ack_to(s, model.nxt[s]);
       run_for(30);
-      expect_reports(s, base, 1, "last record acknowledged");
+      expect_reports(s, 1, "last record acknowledged");
       if (rtx_log.size() != 1) fail("last record acknowledged: a covered record was resent");
       if (pulse_log[s][$] <= pop_log[0] + 1) fail("last record acknowledged: report at the first pop");
       if (!vif.rtx_busy[s]) fail("last record acknowledged: rtx_busy_o low with a resend out");
@@ -2801,19 +2898,14 @@ package tb_rtx_pkg;
       // The last offer is withdrawn under an ACK after two resends went out
       s = 5;
       send_segments(s, '{300, 300, 300});
-      rtx_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      expire(s);
-      wait_offer(s, 100);
+      hold_first_offer(s, 0);
       pop_one(s);
       pop_one(s);
       cycle();
-      wait_offer(s, 100);
-      if (vif.rtx_req.seq != model.at_index(s, 2).seq) fail("last offer: not the third record");
+      wait_offer_of(s, 2, "last offer");
       ack_to(s, model.nxt[s]);
       run_for(20);
-      expect_reports(s, base, 1, "last offer withdrawn");
+      expect_reports(s, 1, "last offer withdrawn");
       if (pulse_log[s][$] != ack_at[s] + 1) fail("last offer withdrawn: report not in the next cycle");
       rtx_hold = 0;
       wait_rtx_idle(s, 200);
@@ -2825,31 +2917,13 @@ package tb_rtx_pkg;
       // A go-back that waits behind another session's walk reports after its own last pop
       t = 6;
       s = 7;
-      send_segments(t, '{300, 300});
-      tick();
-      send_segments(s, '{400, 500});
-      rtx_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      base_t = pulses[t];
-      expire(t);
-      wait_offer(t, 100);
+      send_staggered(t, '{300, 300}, s, '{400, 500});
+      hold_first_offer(t, 0);
       expire(s);
       run_for(60);
-      expect_reports(s, base, 0, "go-back behind another walk");
+      expect_reports(s, 0, "go-back behind another walk");
       if (!vif.rtx_busy[s]) fail("go-back behind another walk: rtx_busy_o low");
-      rtx_hold = 0;
-      wait_rtx_idle(t, 2000);
-      wait_rtx_idle(s, 2000);
-      if (rtx_log.size() != 4) fail("go-back behind another walk: not 4 resends");
-      expect_logged(0, t, 0, "first walk");
-      expect_logged(1, t, 1, "first walk");
-      expect_logged(2, s, 0, "second walk");
-      expect_logged(3, s, 1, "second walk");
-      expect_reports(t, base_t, 1, "first walk");
-      expect_reports(s, base, 1, "go-back behind another walk");
-      expect_report_after_pop(t, 1, "first walk");
-      expect_report_after_pop(s, 3, "go-back behind another walk");
+      release_pair(t, s, "go-back behind another walk");
       $display("[%0t] go-back behind another session's walk reported after its own last pop",
                $time);
       settle(t);
@@ -2858,26 +2932,13 @@ package tb_rtx_pkg;
       // A third duplicate ACK waiting behind another walk merges into a later go-back
       t = 8;
       s = 9;
-      send_segments(t, '{300, 300});
-      tick();
-      send_segments(s, '{250, 350});
-      rtx_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      expire(t);
-      wait_offer(t, 100);
+      send_staggered(t, '{300, 300}, s, '{250, 350});
+      hold_first_offer(t, 0);
       dup_ack(s);
       run_for(10);
       expire(s);
       run_for(10);
-      rtx_hold = 0;
-      wait_rtx_idle(t, 2000);
-      wait_rtx_idle(s, 2000);
-      if (rtx_log.size() != 4) fail("merged fast retransmit: the go-back did not take its place");
-      expect_logged(2, s, 0, "merged go-back");
-      expect_logged(3, s, 1, "merged go-back");
-      expect_reports(s, base, 1, "merged go-back");
-      expect_report_after_pop(s, 3, "merged go-back");
+      release_pair(t, s, "merged go-back");
       $display("[%0t] a waiting fast retransmit merged into the go-back, which reported its end",
                $time);
       settle(t);
@@ -2887,15 +2948,9 @@ package tb_rtx_pkg;
       // reclaim empties the ring under the walk
       t = 10;
       s = 11;
-      send_segments(t, '{200});
-      tick();
-      send_segments(s, '{300});
+      send_staggered(t, '{200}, s, '{300});
       model.nxt[s] = model.tail[s] + 1;
-      rtx_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      expire(t);
-      wait_offer(t, 100);
+      hold_first_offer(t, 0);
       expire(s);
       run_for(10);
       vif.cfg.rto_init = 16'd1;
@@ -2907,7 +2962,7 @@ package tb_rtx_pkg;
       if (fired_at[s] != now) fail("walk under reclaim: no expiry in the cycle after the ACK");
       run_for(20);
       vif.cfg.rto_init = 16'd3;
-      expect_reports(s, base, 2, "walk under reclaim");
+      expect_reports(s, 2, "walk under reclaim");
       if (pulse_log[s][$-1] != ack_at[s] + 5 || pulse_log[s][$] <= pulse_log[s][$-1]) begin
         fail($sformatf("walk under reclaim: reports %0d and %0d cycles after the ACK",
                        pulse_log[s][$-1] - ack_at[s], pulse_log[s][$] - ack_at[s]));
@@ -2925,68 +2980,35 @@ package tb_rtx_pkg;
     // Walks that end without a report on back_done_o
     task automatic test_goback_none();
       int s;
-      longint base;
       timers_on = 1;
       tick_period = 0;
 
       // An ACK of every record withdraws the first offer
-      s = 10;
-      send_segments(s, '{100, 150, 200});
-      rtx_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      expire(s);
-      wait_offer(s, 100);
-      ack_to(s, model.nxt[s]);
-      run_for(40);
-      expect_reports(s, base, 0, "first offer withdrawn");
-      if (vif.rtx_busy[s] || rtx_log.size() != 0) fail("first offer withdrawn: the go-back went on");
-      rtx_hold = 0;
-      $display("[%0t] go-back ended by an ACK at its first offer: no report", $time);
-      run_for(10);
+      ack_first_offer(10, '{100, 150, 200}, 40, "go-back ended by an ACK at its first offer");
 
       // An ACK of the first record ends the go-back, and the next expiry resends the rest
       s = 11;
       send_segments(s, '{100, 150, 200});
-      rtx_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      expire(s);
-      wait_offer(s, 100);
+      hold_first_offer(s, 0);
       ack_to(s, model.at_index(s, 0).end_seq());
       run_for(40);
-      expect_reports(s, base, 0, "offer withdrawn under a partial ACK");
-      if (vif.rtx_busy[s] || rtx_log.size() != 0) fail("partial ACK: the go-back went on");
+      expect_walk_gone(s, 0, "offer withdrawn under a partial ACK");
       rtx_hold = 0;
-      expire(s);
-      run_for(2);
-      wait_rtx_idle(s, 1000);
-      if (rtx_log.size() != 2) fail("next go-back: not 2 resends");
-      expect_logged(0, s, 1, "next go-back");
-      expect_logged(1, s, 2, "next go-back");
-      expect_reports(s, base, 1, "next go-back");
-      expect_report_after_pop(s, 1, "next go-back");
+      run_goback(s, 1, 2, "next go-back");
       $display("[%0t] go-back ended by a partial ACK: no report, the next one reported", $time);
       settle(s);
 
       // The only popped resend is withdrawn while a later record is offered
       s = 12;
       send_segments(s, '{200, 300, 400, 500});
-      rtx_hold = 1;
-      rtx_note_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      expire(s);
-      wait_offer(s, 100);
+      hold_first_offer(s, 1);
       pop_one(s);
       ack_to(s, model.at_index(s, 1).end_seq());
       run_for(2);
-      wait_offer(s, 100);
-      if (vif.rtx_req.seq != model.at_index(s, 2).seq) fail("void walk: not at the third record");
+      wait_offer_of(s, 2, "void walk");
       rtx_withdraw_due = 1;
       run_for(40);
-      expect_reports(s, base, 0, "withdrawn resend");
-      if (vif.rtx_busy[s] || vif.rtx_req_valid) fail("withdrawn resend: the go-back went on");
+      expect_walk_gone(s, 1, "withdrawn resend");
       rtx_note_hold = 0;
       rtx_hold = 0;
       $display("[%0t] go-back voided by the withdrawal of its only resend: no report", $time);
@@ -2997,11 +3019,7 @@ package tb_rtx_pkg;
         string cause;
         s = 13 + kind;
         send_segments(s, '{100, 100});
-        rtx_hold = 1;
-        clear_rtx_log();
-        base = pulses[s];
-        expire(s);
-        wait_offer(s, 100);
+        hold_first_offer(s, 0);
         if (kind == 0) begin
           cause = "CLOSED";
           model.state[s] = TCP_CLOSED;
@@ -3010,62 +3028,34 @@ package tb_rtx_pkg;
           model.state[s] = TCP_SYN_SENT;
         end else begin
           cause = "OPEN";
-          open_due_session = s;
-          cycle();
-          model.state[s] = TCP_SYN_SENT;
+          open_next(s);
         end
         run_for(30);
-        expect_reports(s, base, 0, "stopped walk");
-        if (vif.rtx_busy[s] || vif.rtx_req_valid || rtx_log.size() != 0) begin
-          fail("stopped walk: the go-back went on");
-        end
+        expect_walk_gone(s, 0, "stopped walk");
         rtx_hold = 0;
-        if (kind != 2) begin
-          open_due_session = s;
-          cycle();
-        end
+        if (kind != 2) open_next(s);
         model.state[s] = TCP_ESTABLISHED;
         run_for(10);
         $display("[%0t] walk stopped by %s: no report", $time, cause);
       end
 
       // An ACK withdraws the only offer of a one-record go-back
-      s = 23;
-      send_segments(s, '{300});
-      rtx_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      expire(s);
-      wait_offer(s, 100);
-      ack_to(s, model.nxt[s]);
-      run_for(30);
-      expect_reports(s, base, 0, "only offer withdrawn");
-      if (vif.rtx_busy[s] || rtx_log.size() != 0) fail("only offer withdrawn: the go-back went on");
-      rtx_hold = 0;
-      $display("[%0t] one-record go-back ended by an ACK at its offer: no report", $time);
-      run_for(10);
+      ack_first_offer(23, '{300}, 30, "one-record go-back ended by an ACK at its offer");
 
       // The popped resend is withdrawn in the cycle an ACK withdraws the last offer
       s = 24;
       send_segments(s, '{200, 300});
-      rtx_hold = 1;
-      rtx_note_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      expire(s);
-      wait_offer(s, 100);
+      hold_first_offer(s, 1);
       pop_one(s);
       cycle();
-      wait_offer(s, 100);
-      if (vif.rtx_req.seq != model.at_index(s, 1).seq) fail("void at the last offer: not record 2");
+      wait_offer_of(s, 1, "void at the last offer");
       ack_to(s, model.nxt[s]);
       rtx_withdraw_due = 1;
       run_for(30);
-      if (ack_at[s] != withdrawn_at || rtx_log.size() != 1) begin
+      if (ack_at[s] != withdrawn_at) begin
         fail("void at the last offer: the ACK and the withdrawal are not in one cycle");
       end
-      expect_reports(s, base, 0, "void at the last offer");
-      if (vif.rtx_busy[s] || vif.rtx_req_valid) fail("void at the last offer: the go-back went on");
+      expect_walk_gone(s, 1, "void at the last offer");
       rtx_note_hold = 0;
       rtx_hold = 0;
       $display("[%0t] last offer withdrawn in the cycle its only resend was withdrawn: no report",
@@ -3075,52 +3065,25 @@ package tb_rtx_pkg;
       // CLOSED in the cycle the last record is popped
       s = 25;
       send_segments(s, '{150, 250});
-      rtx_hold = 1;
-      clear_rtx_log();
-      base = pulses[s];
-      expire(s);
-      wait_offer(s, 100);
+      hold_first_offer(s, 0);
       pop_one(s);
       while (rtx_session >= 0) cycle();
-      wait_offer(s, 100);
-      if (vif.rtx_req.seq != model.at_index(s, 1).seq) fail("CLOSED at the last pop: not record 2");
+      wait_offer_of(s, 1, "CLOSED at the last pop");
       model.state[s] = TCP_CLOSED;
       rtx_pop_now = 1;
       cycle();
       if (rtx_log.size() != 2 || pop_log[1] != now) fail("CLOSED at the last pop: no pop");
       wait_rtx_idle(s, 500);
-      expect_reports(s, base, 0, "CLOSED at the last pop");
+      expect_reports(s, 0, "CLOSED at the last pop");
       rtx_hold = 0;
-      open_due_session = s;
-      cycle();
+      open_next(s);
       model.state[s] = TCP_ESTABLISHED;
       run_for(10);
       $display("[%0t] CLOSED in the cycle of the last pop: no report", $time);
 
-      // A fast retransmit of the only record reports nothing
-      s = 26;
-      send_segments(s, '{400});
-      clear_rtx_log();
-      base = pulses[s];
-      dup_ack(s);
-      run_for(80);
-      if (rtx_log.size() != 1) fail("fast retransmit of the last record: not one resend");
-      expect_reports(s, base, 0, "fast retransmit of the last record");
-      $display("[%0t] fast retransmit of the only record: no report", $time);
-      settle(s);
-
-      // A fast retransmit resends the head once and reports nothing
-      s = 16;
-      send_segments(s, '{100, 200});
-      clear_rtx_log();
-      base = pulses[s];
-      dup_ack(s);
-      run_for(80);
-      if (rtx_log.size() != 1) fail("fast retransmit: not one resend");
-      expect_logged(0, s, 0, "fast retransmit");
-      expect_reports(s, base, 0, "fast retransmit");
-      $display("[%0t] fast retransmit of the head record: no report", $time);
-      settle(s);
+      // Fast retransmits of the only record and of the head record
+      fast_retransmit_once(26, '{400}, "fast retransmit of the only record");
+      fast_retransmit_once(16, '{100, 200}, "fast retransmit of the head record");
 
       drain();
       ack_all_and_settle();
@@ -3130,7 +3093,6 @@ package tb_rtx_pkg;
     task automatic test_goback_fin();
       int s;
       int t;
-      longint base;
       timers_on = 1;
       tick_period = 0;
 
@@ -3138,11 +3100,7 @@ package tb_rtx_pkg;
       s = 17;
       send_fin(s);
       clear_rtx_log();
-      base = pulses[s];
-      expire(s);
-      run_for(5);
-      expect_reports(s, base, 1, "lone FIN");
-      if (pulse_log[s][$] != fired_at[s] + 2) fail("lone FIN: report not 2 cycles after the expiry");
+      expire_lone_fin(s, 5, "lone FIN");
       if (rtx_log.size() != 0 || vif.rtx_busy[s]) fail("lone FIN: a resend was offered");
       $display("[%0t] lone FIN on an idle engine reported %0d cycles after the expiry", $time,
                pulse_log[s][$] - fired_at[s]);
@@ -3152,17 +3110,9 @@ package tb_rtx_pkg;
       t = 18;
       s = 19;
       send_segments(t, '{300, 300});
-      rtx_hold = 1;
-      clear_rtx_log();
-      expire(t);
-      wait_offer(t, 100);
+      hold_first_offer(t, 0);
       send_fin(s);
-      base = pulses[s];
-      expire(s);
-      cycle();
-      cycle();
-      expect_reports(s, base, 1, "lone FIN behind a stalled walk");
-      if (pulse_log[s][$] != fired_at[s] + 2) fail("lone FIN behind a stalled walk: report late");
+      expire_lone_fin(s, 2, "lone FIN behind a stalled walk");
       if (!vif.rtx_req_valid || vif.rtx_req.session != session_t'(t)) begin
         fail("lone FIN behind a stalled walk: the other offer did not wait");
       end
@@ -3183,16 +3133,11 @@ package tb_rtx_pkg;
       expire(t);
       while (rtx_log.size() == 0) cycle();
       send_fin(s);
-      base = pulses[s];
-      expire(s);
-      cycle();
-      cycle();
-      expect_reports(s, base, 1, "lone FIN beside a running walk");
-      if (pulse_log[s][$] != fired_at[s] + 2) fail("lone FIN beside a running walk: report late");
+      expire_lone_fin(s, 2, "lone FIN beside a running walk");
       if (!vif.rtx_busy[t] || rtx_log.size() >= 6) fail("lone FIN: the other walk was not running");
       wait_rtx_idle(t, 2000);
       if (rtx_log.size() != 6) fail("the running walk did not resend its 6 records");
-      expect_report_after_pop(t, 5, "running walk");
+      expect_goback(0, t, 0, 6, "running walk");
       $display("[%0t] lone FIN reported 2 cycles after its expiry while another walk ran", $time);
       settle(t);
       settle(s);
@@ -3200,13 +3145,11 @@ package tb_rtx_pkg;
       // An OPEN in the cycle the lone FIN's go-back ends withholds the report
       s = 22;
       send_fin(s);
-      base = pulses[s];
+      mark_reports();
       expire(s);
-      open_due_session = s;
-      cycle();
-      model.state[s] = TCP_SYN_SENT;
+      open_next(s);
       run_for(10);
-      expect_reports(s, base, 0, "OPEN with the lone FIN's go-back");
+      expect_reports(s, 0, "OPEN with the lone FIN's go-back");
       model.state[s] = TCP_ESTABLISHED;
       $display("[%0t] OPEN in the cycle the lone FIN's go-back ended: no report", $time);
       run_for(10);
