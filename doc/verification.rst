@@ -212,6 +212,11 @@ Testbench, group             Tests
                              space, reopening, per-session window scale, and a
                              resent FIN behind every segment of its go-back
                              while another session's go-back runs
+``dv/top`` FIN and probe     a FIN sent while its go-back waits behind another
+                             session's walk, a partial ACK around the expiry,
+                             an ACK that ends a go-back early, a FIN-only
+                             go-back beside a stalled walk, and no probe with
+                             data outstanding or after the FIN
 ``dv/top`` boundaries        two requests placed on a boundary that
                              :doc:`interface` gives and one cycle or more
                              either side (below)
