@@ -36,11 +36,6 @@ int         fin_pool_next;
 // Trial outcomes by name, for the closing notes
 int         fin_tally[string];
 
-function void fin_fail(string text);
-  env.error(text);
-  if (env.error_count > 20) env.note({"ERROR: ", text});
-endfunction
-
 function void fin_count(string name);
   fin_tally[name] = fin_tally.exists(name) ? fin_tally[name] + 1 : 1;
 endfunction
@@ -93,7 +88,7 @@ function int fin_label(toe_session f, int base, yl_frame g, longint start, strin
   if (g.flags == (TCP_ACK | TCP_PSH) && g.ack == f.rcv_nxt)
     for (int k = base; k < f.segments.size(); k++)
       if (f.segments[k].seq == g.seq && f.segments[k].data == g.payload) return k - base;
-  fin_fail($sformatf("%s: unexpected frame %s at cycle %0d", tag, g.describe(), start));
+  send_fail($sformatf("%s: unexpected frame %s at cycle %0d", tag, g.describe(), start));
   return FIN_OTHER;
 endfunction
 
@@ -212,7 +207,7 @@ task automatic fin_waiting_trial(toe_session f, toe_session busy[$], int offset)
   own_mark = wire_frames.size();
   rtx_next_data(f, mark, 0, first);
   if (first < 0 || f.segments.size() != base + 2) begin
-    fin_fail($sformatf("session %0d: orders not committed and sent", f.index));
+    send_fail($sformatf("session %0d: orders not committed and sent", f.index));
     return;
   end
   expiry = tick_after(wire_ends[first], env.globals.rto_init);
@@ -221,7 +216,7 @@ task automatic fin_waiting_trial(toe_session f, toe_session busy[$], int offset)
   tag = $sformatf("session %0d, CLOSE %0d cycles from the expiry tick %0d", f.index, offset, expiry);
   phase(tag);
   if (expiry + offset <= now_cycle()) begin
-    fin_fail($sformatf("%s: the orders were sent too late to place the CLOSE", tag));
+    send_fail($sformatf("%s: the orders were sent too late to place the CLOSE", tag));
     return;
   end
   wait_until(expiry + offset);
@@ -243,7 +238,7 @@ task automatic fin_waiting_trial(toe_session f, toe_session busy[$], int offset)
     indexes.push_back(w);
   end
   if (fin < 0) begin
-    fin_fail($sformatf("%s: no FIN after the CLOSE", tag));
+    send_fail($sformatf("%s: no FIN after the CLOSE", tag));
     fin_count("trials without a FIN");
     return;
   end
@@ -276,10 +271,10 @@ task automatic fin_waiting_trial(toe_session f, toe_session busy[$], int offset)
                      tag, taken, wire_starts[fin], wire_ends[fin], walk_from, fin_labels_text(labels)));
   if (!passed) begin
     fin_count({place, ", failed"});
-    fin_fail($sformatf("%s: %s at cycle %0d (walk from %0d), the go-back resent %s, expected both segments in order%s",
-                       tag, place, wire_starts[fin], walk_from, fin_labels_text(labels),
-                       (place == "FIN sent once the go-back may have started") ?
-                         string'(" with or without the FIN after them") : string'(" and then the FIN")));
+    send_fail($sformatf("%s: %s at cycle %0d (walk from %0d), the go-back resent %s, expected both segments in order%s",
+                        tag, place, wire_starts[fin], walk_from, fin_labels_text(labels),
+                        (place == "FIN sent once the go-back may have started") ?
+                          string'(" with or without the FIN after them") : string'(" and then the FIN")));
   end
   fin_finish(f, events_from);
 endtask
@@ -305,8 +300,8 @@ task automatic fin_after_waiting_go_back();
   fin_report($sformatf("%0d trials", trials));
   waited = fin_counted("FIN sent after the expiry while the go-back waited");
   if (waited < 3)
-    fin_fail($sformatf("only %0d of %0d trials sent the first FIN while the go-back waited, expected at least 3",
-                       waited, trials));
+    send_fail($sformatf("only %0d of %0d trials sent the first FIN while the go-back waited, expected at least 3",
+                        waited, trials));
   check_registers(picked[0:1]);
   env.close_counters(counters);
 endtask
@@ -366,7 +361,7 @@ task automatic fin_partial_trial(toe_session f, toe_session busy, int offset);
   rtx_wait_sent(f);
   rtx_next_data(f, mark, 0, first);
   if (first < 0 || f.segments.size() != base + 2) begin
-    fin_fail($sformatf("session %0d: orders not committed and sent", f.index));
+    send_fail($sformatf("session %0d: orders not committed and sent", f.index));
     return;
   end
   expiry = tick_after(wire_ends[first], env.globals.rto_init);
@@ -376,8 +371,8 @@ task automatic fin_partial_trial(toe_session f, toe_session busy, int offset);
   send_close_fin(f, wire_frames.size(), 3000, fin);
   if (fin < 0) return;
   if (wire_starts[fin] >= expiry) begin
-    fin_fail($sformatf("session %0d: FIN first sent at cycle %0d, after the expiry tick %0d", f.index,
-                       wire_starts[fin], expiry));
+    send_fail($sformatf("session %0d: FIN first sent at cycle %0d, after the expiry tick %0d", f.index,
+                        wire_starts[fin], expiry));
     return;
   end
 
@@ -386,7 +381,7 @@ task automatic fin_partial_trial(toe_session f, toe_session busy, int offset);
                   (busy != null) ? "busy" : "idle", offset, expiry);
   phase(tag);
   if (expiry + offset - bnd_rx_latency <= now_cycle() + 1) begin
-    fin_fail($sformatf("%s: the FIN left too late to place the ACK", tag));
+    send_fail($sformatf("%s: the FIN left too late to place the ACK", tag));
     return;
   end
   ack = env.peer_frame(f, TCP_ACK, f.peer_snd_nxt, f.segments[base+1].seq);
@@ -417,7 +412,7 @@ task automatic fin_partial_trial(toe_session f, toe_session busy, int offset);
   taken       = first_event_cycle(f.index, EVT_RETRANSMIT, events_from);
   first_taken = taken >= 0 && taken < split;
   if (expiries != (first_taken ? 2 : 1))
-    fin_fail($sformatf("%s: %0d RETRANSMIT events, expected %0d", tag, expiries, first_taken ? 2 : 1));
+    send_fail($sformatf("%s: %0d RETRANSMIT events, expected %0d", tag, expiries, first_taken ? 2 : 1));
   if (first_taken && tick_at_or_before(taken) != expiry)
     env.note($sformatf("  %s: the first expiry came on the tick at %0d", tag, tick_at_or_before(taken)));
 
@@ -432,8 +427,8 @@ task automatic fin_partial_trial(toe_session f, toe_session busy, int offset);
       walk_from    = fin_decided_from(resends[2]);
       granted_from = wire_starts[resends[2]];
     end else begin
-      fin_fail($sformatf("%s: %0d resends of the busy session ahead of the go-back, expected 3", tag,
-                         resends.size()));
+      send_fail($sformatf("%s: %0d resends of the busy session ahead of the go-back, expected 3", tag,
+                          resends.size()));
     end
   end
 
@@ -461,11 +456,11 @@ task automatic fin_partial_trial(toe_session f, toe_session busy, int offset);
                                  walk_from, granted_from)));
   if (!passed) begin
     fin_count({place, ", failed"});
-    fin_fail($sformatf("%s: %s, the go-back resent %s", tag, place, fin_labels_text(first_labels)));
+    send_fail($sformatf("%s: %s, the go-back resent %s", tag, place, fin_labels_text(first_labels)));
   end
   if (!fin_is_tail(next_labels, 1, 2, 1))
-    fin_fail($sformatf("%s: the expiry after the ACK resent %s, expected S1 and then the FIN", tag,
-                       fin_labels_text(next_labels)));
+    send_fail($sformatf("%s: the expiry after the ACK resent %s, expected S1 and then the FIN", tag,
+                        fin_labels_text(next_labels)));
   fin_finish(f, events_from);
 endtask
 
@@ -501,8 +496,8 @@ task automatic fin_after_partial_ack_go_back();
   fin_report($sformatf("%0d trials on an idle port", trials));
   reached = fin_counted("ACK between the expiry and the first resend");
   if (reached < 6)
-    fin_fail($sformatf("only %0d of %0d trials applied the ACK between the expiry and the first resend, expected at least 6",
-                       reached, trials));
+    send_fail($sformatf("only %0d of %0d trials applied the ACK between the expiry and the first resend, expected at least 6",
+                        reached, trials));
   env.close_counters(counters);
 endtask
 
@@ -530,8 +525,8 @@ task automatic fin_not_ahead_after_early_end();
   offered = fin_counted("ACK before the last busy resend started");
   decided = fin_counted("ACK while the last busy resend was on the wire");
   if (offered < 3 || decided < 3)
-    fin_fail($sformatf("%0d trials applied the ACK after the go-back's walk could start and before the last busy resend started, and %0d while it was on the wire, expected at least 3 each",
-                       offered, decided));
+    send_fail($sformatf("%0d trials applied the ACK after the go-back's walk could start and before the last busy resend started, and %0d while it was on the wire, expected at least 3 each",
+                        offered, decided));
   check_registers(picked[0:0]);
   env.close_counters(counters);
 endtask
@@ -571,7 +566,7 @@ task automatic probe_data_trial(toe_session s, int offset, output bit reached);
     end
   end
   if (probe < 0) begin
-    fin_fail($sformatf("session %0d: no window probe within %0d cycles", s.index, 20 * tick_period));
+    send_fail($sformatf("session %0d: no window probe within %0d cycles", s.index, 20 * tick_period));
     return;
   end
   expiry = tick_at_or_before(wire_starts[probe]) + env.globals.rto_max * tick_period;
@@ -584,7 +579,7 @@ task automatic probe_data_trial(toe_session s, int offset, output bit reached);
   env.queue_order(s.index, 64);
   rtx_next_data(s, mark, 1000, data);
   if (data < 0) begin
-    fin_fail($sformatf("%s: the order was not sent", tag));
+    send_fail($sformatf("%s: the order was not sent", tag));
     rtx_release_peer(s);
     return;
   end
@@ -601,9 +596,9 @@ task automatic probe_data_trial(toe_session s, int offset, output bit reached);
     if (wire_keys[w] != key || wire_starts[w] > released) continue;
     g = wire_frames[w];
     if (g.flags == TCP_ACK && g.payload.size() == 0 && g.seq == wire_frames[data].seq - 1)
-      fin_fail($sformatf("%s: window probe at cycle %0d after the data segment at %0d (%0d bytes at %08x), whose ACK was applied from %0d",
-                         tag, wire_starts[w], wire_starts[data], wire_frames[data].payload.size(),
-                         wire_frames[data].seq, released));
+      send_fail($sformatf("%s: window probe at cycle %0d after the data segment at %0d (%0d bytes at %08x), whose ACK was applied from %0d",
+                          tag, wire_starts[w], wire_starts[data], wire_frames[data].payload.size(),
+                          wire_frames[data].seq, released));
   end
   reached = expiry >= wire_starts[data] - DECIDE_TO_START - 10 && expiry <= wire_ends[data];
   env.note($sformatf("  %s: data %0d to %0d%s", tag, wire_starts[data], wire_ends[data],
@@ -635,8 +630,8 @@ task automatic no_probe_with_data_outstanding();
   env.wait_cycles(100);
   spec_arm(s, 0, arm);
   if (arm.accepted || arm.reason != REFUSE_WINDOW) begin
-    fin_fail($sformatf("ARM %s with reason %0d, expected REFUSE_WINDOW", arm.accepted ? "accepted" : "refused",
-                       arm.reason));
+    send_fail($sformatf("ARM %s with reason %0d, expected REFUSE_WINDOW", arm.accepted ? "accepted" : "refused",
+                        arm.reason));
     env.close_counters(counters);
     return;
   end
@@ -655,8 +650,8 @@ task automatic no_probe_with_data_outstanding();
   env.note($sformatf("%0d of %0d trials had the probe expiry during the data segment's decision or send", reached,
                      trials));
   if (reached < 10)
-    fin_fail($sformatf("only %0d of %0d trials had the probe expiry during the data segment's decision or send, expected at least 10",
-                       reached, trials));
+    send_fail($sformatf("only %0d of %0d trials had the probe expiry during the data segment's decision or send, expected at least 10",
+                        reached, trials));
 
   // Open the window, which ends probing
   s.peer_window = 16'hFFFF;
@@ -720,7 +715,7 @@ task automatic fin_only_trial(toe_session armed, toe_session f, int offset, outp
   rtx_wait_sent(armed);
   rtx_next_data(armed, mark, 0, data);
   if (fin < 0 || data < 0) begin
-    fin_fail($sformatf("%s: the order or the FIN was not sent", tag));
+    send_fail($sformatf("%s: the order or the FIN was not sent", tag));
     return;
   end
 
@@ -728,7 +723,7 @@ task automatic fin_only_trial(toe_session armed, toe_session f, int offset, outp
   wait_until(((wire_ends[fin] > wire_ends[data]) ? wire_ends[fin] : wire_ends[data]) + 20);
   spec_arm(armed, 0, arm);
   if (!arm.accepted) begin
-    fin_fail($sformatf("%s: ARM refused with reason %0d", tag, arm.reason));
+    send_fail($sformatf("%s: ARM refused with reason %0d", tag, arm.reason));
     return;
   end
 
@@ -752,8 +747,8 @@ task automatic fin_only_trial(toe_session armed, toe_session f, int offset, outp
     if (wire_keys[w] != key) continue;
     if (fin_label(f, f.segments.size(), wire_frames[w], wire_starts[w], tag) != FIN_RESENT) continue;
     if (resend >= 0)
-      fin_fail($sformatf("%s: FIN resent again at cycle %0d after the one at %0d", tag, wire_starts[w],
-                         wire_starts[resend]));
+      send_fail($sformatf("%s: FIN resent again at cycle %0d after the one at %0d", tag, wire_starts[w],
+                          wire_starts[resend]));
     else resend = w;
   end
   reached = expiry > armed_expiry && armed_resend >= 0 && wire_starts[armed_resend] > cancel;
@@ -761,11 +756,11 @@ task automatic fin_only_trial(toe_session armed, toe_session f, int offset, outp
                      tag, expiry, armed_expiry, (armed_resend < 0) ? -1 : wire_starts[armed_resend], cancel,
                      (resend < 0) ? -1 : wire_starts[resend]));
   if (resend < 0)
-    fin_fail($sformatf("%s: no FIN resend after the expiry on the tick at %0d", tag, expiry));
+    send_fail($sformatf("%s: no FIN resend after the expiry on the tick at %0d", tag, expiry));
   else if (wire_starts[resend] < expiry || wire_starts[resend] > expiry + tick_period)
-    fin_fail($sformatf("%s: FIN resent at cycle %0d, %0d cycles after the expiry tick %0d (limit %0d)%s", tag,
-                       wire_starts[resend], wire_starts[resend] - expiry, expiry, tick_period,
-                       (wire_starts[resend] > cancel) ? ", after the CANCEL that let the armed session's go-back go on" : ""));
+    send_fail($sformatf("%s: FIN resent at cycle %0d, %0d cycles after the expiry tick %0d (limit %0d)%s", tag,
+                        wire_starts[resend], wire_starts[resend] - expiry, expiry, tick_period,
+                        (wire_starts[resend] > cancel) ? ", after the CANCEL that let the armed session's go-back go on" : ""));
   fin_finish(f, events_from);
 endtask
 
@@ -798,8 +793,8 @@ task automatic fin_only_resend_not_stalled();
   env.note($sformatf("%0d of %0d trials had the FIN expire while the armed session's go-back waited", reached,
                      trials));
   if (reached < 4)
-    fin_fail($sformatf("only %0d of %0d trials had the FIN expire while the armed session's go-back waited, expected at least 4",
-                       reached, trials));
+    send_fail($sformatf("only %0d of %0d trials had the FIN expire while the armed session's go-back waited, expected at least 4",
+                        reached, trials));
   env.wait_quiet();
   check_registers(picked[0:0]);
   env.close_counters(counters);
