@@ -630,8 +630,7 @@ task automatic no_probe_with_data_outstanding();
   env.wait_cycles(100);
   spec_arm(s, 0, arm);
   if (arm.accepted || arm.reason != REFUSE_WINDOW) begin
-    send_fail($sformatf("ARM %s with reason %0d, expected REFUSE_WINDOW", arm.accepted ? "accepted" : "refused",
-                        arm.reason));
+    send_fail($sformatf("ARM %s, expected REFUSE_WINDOW", arm.accepted ? "accepted" : refuse_name(arm.reason)));
     env.close_counters(counters);
     return;
   end
@@ -723,7 +722,7 @@ task automatic fin_only_trial(toe_session armed, toe_session f, int offset, outp
   wait_until(((wire_ends[fin] > wire_ends[data]) ? wire_ends[fin] : wire_ends[data]) + 20);
   spec_arm(armed, 0, arm);
   if (!arm.accepted) begin
-    send_fail($sformatf("%s: ARM refused with reason %0d", tag, arm.reason));
+    send_fail($sformatf("%s: ARM refused with %s", tag, refuse_name(arm.reason)));
     return;
   end
 
