@@ -138,13 +138,6 @@ task automatic fin_finish(toe_session f, int events_from);
   env.own_checks[f.index] = 0;
 endtask
 
-// Model state once the first FIN of a closed session has left
-function void fin_sent(toe_session f);
-  f.fin_sent = 1;
-  f.snd_nxt  = f.commit_tail + 1;
-  f.state    = TCP_FIN_WAIT_1;
-endfunction
-
 task automatic fin_setup(int unsigned rto_init, int unsigned rto_max, int unsigned count,
                          ref int unsigned picked[$]);
   ackt_start_monitors();
@@ -242,7 +235,7 @@ task automatic fin_waiting_trial(toe_session f, toe_session busy[$], int offset)
     fin_count("trials without a FIN");
     return;
   end
-  fin_sent(f);
+  send_fin_left(f);
 
   // Expiry and the earliest start of the go-back's walk
   taken = first_event_cycle(f.index, EVT_RETRANSMIT, events_from);

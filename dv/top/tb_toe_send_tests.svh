@@ -580,10 +580,15 @@ task automatic send_close_fin(toe_session s, int from, int unsigned limit, outpu
     fin = -1;
     return;
   end
+  send_fin_left(s);
+endtask
+
+// Move the model of a closed session past its first FIN
+function void send_fin_left(toe_session s);
   s.fin_sent = 1;
   s.snd_nxt  = s.commit_tail + 1;
   s.state    = (s.state == TCP_CLOSE_WAIT) ? TCP_LAST_ACK : TCP_FIN_WAIT_1;
-endtask
+endfunction
 
 // First cycle by which a pure ACK owed for a segment ending in cycle fcs must have started on a free
 // port, by the environment's rule for every session, or -1 when the port was never free that long
