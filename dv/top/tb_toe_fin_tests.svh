@@ -588,7 +588,7 @@ task automatic probe_data_trial(toe_session s, int offset, output bit reached);
     yl_frame g;
     if (wire_keys[w] != key || wire_starts[w] > released) continue;
     g = wire_frames[w];
-    if (g.flags == TCP_ACK && g.payload.size() == 0 && g.seq == wire_frames[data].seq - 1)
+    if (probe_below(g, wire_frames[data].seq))
       send_fail($sformatf("%s: window probe at cycle %0d after the data segment at %0d (%0d bytes at %08x), whose ACK was applied from %0d",
                           tag, wire_starts[w], wire_starts[data], wire_frames[data].payload.size(),
                           wire_frames[data].seq, released));

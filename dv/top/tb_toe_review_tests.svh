@@ -1445,7 +1445,12 @@ task automatic probe_recheck();
 endtask
 
 function bit probe_frame(toe_session s, yl_frame f);
-  return f.flags == TCP_ACK && f.payload.size() == 0 && f.seq == s.snd_una - 1;
+  return probe_below(f, s.snd_una);
+endfunction
+
+// Whether a frame is a window probe of a session whose snd_una was una
+function bit probe_below(yl_frame f, bit [31:0] una);
+  return f.flags == TCP_ACK && f.payload.size() == 0 && f.seq == una - 1;
 endfunction
 
 // Next unsent segment of an own session, checked against the committed order

@@ -1917,7 +1917,7 @@ task automatic fin_probe_trial(toe_session s, toe_session other, int unsigned le
   longint          from;
   longint          last_early;
   longint          pending;
-  bit [31:0]       probe_seq;
+  bit [31:0]       una;
   bit [31:0]       fin_seq;
   string           key;
   string           tag;
@@ -1936,7 +1936,7 @@ task automatic fin_probe_trial(toe_session s, toe_session other, int unsigned le
   after_close     = 0;
   late_probes     = 0;
   key       = session_key(s);
-  probe_seq = s.snd_una - 1;
+  una       = s.snd_una;
   fin_seq   = s.commit_tail;
   mark      = wire_frames.size();
   if (s.snd_una != s.snd_nxt || s.commit_tail != s.snd_nxt) begin
@@ -2025,7 +2025,7 @@ task automatic fin_probe_trial(toe_session s, toe_session other, int unsigned le
     yl_frame g;
     if (wire_keys[i] != key) continue;
     g = wire_frames[i];
-    if (g.flags != TCP_ACK || g.payload.size() != 0 || g.seq != probe_seq) continue;
+    if (!probe_below(g, una)) continue;
     seen = {seen, $sformatf(" %0d", wire_starts[i])};
     if (wire_starts[i] > fin_start) begin
       late_probes++;
