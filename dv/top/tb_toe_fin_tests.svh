@@ -92,6 +92,20 @@ function int fin_label(toe_session f, int base, yl_frame g, longint start, strin
   return FIN_OTHER;
 endfunction
 
+// Label the frames of the closing session from wire index from on, and give their wire indexes
+function void fin_session_labels(toe_session f, int base, int from, string tag, ref int labels[$],
+                                 ref int indexes[$]);
+  string key;
+  key = session_key(f);
+  labels.delete();
+  indexes.delete();
+  for (int w = from; w < wire_frames.size(); w++) begin
+    if (wire_keys[w] != key) continue;
+    labels.push_back(fin_label(f, base, wire_frames[w], wire_starts[w], tag));
+    indexes.push_back(w);
+  end
+endfunction
+
 // Earliest cycle in which the scheduler can have decided the frame at a wire index: the frame was
 // decided DECIDE_TO_START cycles before its /S/, or after the frame ahead of it left the prep slot
 function longint fin_decided_from(int w);
@@ -177,14 +191,12 @@ task automatic fin_waiting_trial(toe_session f, toe_session busy[$], int offset)
   longint    taken;
   longint    walk_from;
   string     place;
-  string     key;
   string     tag;
   bit        passed;
 
   base        = f.segments.size();
   events_from = event_codes.size();
   mark        = wire_frames.size();
-  key         = session_key(f);
   rtx_hold_peer(f);
   foreach (busy[i]) rtx_hold_peer(busy[i]);
 
@@ -218,17 +230,13 @@ task automatic fin_waiting_trial(toe_session f, toe_session busy[$], int offset)
   foreach (busy[i]) rtx_release_peer(busy[i]);
 
   // First FIN and the resends that follow it
+  fin_session_labels(f, base, own_mark, tag, labels, indexes);
   fin = -1;
-  for (int w = own_mark; w < wire_frames.size(); w++) begin
-    int label;
-    if (wire_keys[w] != key) continue;
-    label = fin_label(f, base, wire_frames[w], wire_starts[w], tag);
-    if (label == FIN_RESENT && fin < 0) begin
-      fin = w;
-      continue;
-    end
-    labels.push_back(label);
-    indexes.push_back(w);
+  for (int i = 0; i < labels.size() && fin < 0; i++) begin
+    if (labels[i] != FIN_RESENT) continue;
+    fin = indexes[i];
+    labels.delete(i);
+    indexes.delete(i);
   end
   if (fin < 0) begin
     send_fail($sformatf("%s: no FIN after the CLOSE", tag));
@@ -315,6 +323,8 @@ task automatic fin_partial_trial(toe_session f, toe_session busy, int offset);
   int         first;
   int         fin;
   int         events_from;
+  int         labels[$];
+  int         indexes[$];
   int         first_labels[$];
   int         next_labels[$];
   int         resends[$];
@@ -328,7 +338,6 @@ task automatic fin_partial_trial(toe_session f, toe_session busy, int offset);
   yl_frame    ack;
   yl_rx_item  item;
   string      place;
-  string      key;
   string      tag;
   bit         passed;
   bit         first_taken;
@@ -337,7 +346,6 @@ task automatic fin_partial_trial(toe_session f, toe_session busy, int offset);
   base        = f.segments.size();
   events_from = event_codes.size();
   mark        = wire_frames.size();
-  key         = session_key(f);
   rtx_hold_peer(f);
   if (busy != null) begin
     others.push_back(busy);
@@ -392,12 +400,10 @@ task automatic fin_partial_trial(toe_session f, toe_session busy, int offset);
   wait_until(c + (env.globals.rto_init + 2) * tick_period + 600);
 
   // Resends before and after the split
-  for (int w = fin + 1; w < wire_frames.size(); w++) begin
-    int label;
-    if (wire_keys[w] != key) continue;
-    label = fin_label(f, base, wire_frames[w], wire_starts[w], tag);
-    if (wire_starts[w] < split) first_labels.push_back(label);
-    else next_labels.push_back(label);
+  fin_session_labels(f, base, fin + 1, tag, labels, indexes);
+  foreach (labels[i]) begin
+    if (wire_starts[indexes[i]] < split) first_labels.push_back(labels[i]);
+    else next_labels.push_back(labels[i]);
   end
 
   // Expiries seen on the event port
@@ -672,15 +678,15 @@ task automatic fin_only_trial(toe_session armed, toe_session f, int offset, outp
   int        resend;
   int        events_from;
   int        armed_resend;
+  int        labels[$];
+  int        indexes[$];
   longint    start;
   longint    armed_expiry;
   longint    expiry;
   longint    cancel;
-  string     key;
   string     tag;
 
   reached     = 0;
-  key         = session_key(f);
   events_from = event_codes.size();
   mark        = wire_frames.size();
   rtx_hold_peer(armed);
@@ -734,14 +740,14 @@ task automatic fin_only_trial(toe_session armed, toe_session f, int offset, outp
   rtx_release_peer(armed);
 
   // Exactly one FIN resend, soon after the expiry
+  fin_session_labels(f, f.segments.size(), fin + 1, tag, labels, indexes);
   resend = -1;
-  for (int w = fin + 1; w < wire_frames.size(); w++) begin
-    if (wire_keys[w] != key) continue;
-    if (fin_label(f, f.segments.size(), wire_frames[w], wire_starts[w], tag) != FIN_RESENT) continue;
+  foreach (labels[i]) begin
+    if (labels[i] != FIN_RESENT) continue;
     if (resend >= 0)
-      send_fail($sformatf("%s: FIN resent again at cycle %0d after the one at %0d", tag, wire_starts[w],
+      send_fail($sformatf("%s: FIN resent again at cycle %0d after the one at %0d", tag, wire_starts[indexes[i]],
                           wire_starts[resend]));
-    else resend = w;
+    else resend = indexes[i];
   end
   reached = expiry > armed_expiry && armed_resend >= 0 && wire_starts[armed_resend] > cancel;
   env.note($sformatf("  %s: expiry on the tick at %0d, armed session's at %0d, its resend at %0d after the CANCEL at %0d, FIN resent at %0d",
