@@ -2398,7 +2398,7 @@ task automatic fin_after_go_back();
   int         backs[2];
   int         owed[2];
   int         early[2];
-  longint     reference;
+  longint     base_tick;
   longint     limit;
   longint     close_done;
   longint     stop_cycle;
@@ -2419,8 +2419,8 @@ task automatic fin_after_go_back();
 
   // Queue the four packets back to back, the first beat RTX_CASE_FIRST_BEAT cycles after a tick
   phase("packets of sessions 1 and 0 interleaved to a silent peer, CLOSE of session 0 after its second");
-  reference = tick_after(now_cycle(), 1);
-  wait_until(reference + RTX_CASE_FIRST_BEAT);
+  base_tick = tick_after(now_cycle(), 1);
+  wait_until(base_tick + RTX_CASE_FIRST_BEAT);
   mark        = wire_frames.size();
   events_from = event_codes.size();
   beats_from  = rtx_first_beats.size();
@@ -2432,8 +2432,8 @@ task automatic fin_after_go_back();
   close_done = now_cycle();
   line = "";
   for (int i = beats_from; i < rtx_first_beats.size(); i++)
-    line = {line, $sformatf(" session %0d at +%0d,", rtx_first_beat_sessions[i], rtx_first_beats[i] - reference)};
-  env.note($sformatf("  tick at %0d, first beats:%s CLOSE answered at +%0d", reference, line, close_done - reference));
+    line = {line, $sformatf(" session %0d at +%0d,", rtx_first_beat_sessions[i], rtx_first_beats[i] - base_tick)};
+  env.note($sformatf("  tick at %0d, first beats:%s CLOSE answered at +%0d", base_tick, line, close_done - base_tick));
   if (closing.segments.size() != 2 || other.segments.size() != 2)
     env.error($sformatf("sessions 0 and 1 committed %0d and %0d packets, expected 2 each", closing.segments.size(),
                         other.segments.size()));
@@ -2447,7 +2447,7 @@ task automatic fin_after_go_back();
   stop_cycle = now_cycle();
   for (int i = mark; i < wire_frames.size(); i++)
     if (wire_keys[i] inside {session_key(closing), session_key(other)})
-      env.note($sformatf("  +%0d %s", wire_starts[i] - reference, wire_frames[i].describe()));
+      env.note($sformatf("  +%0d %s", wire_starts[i] - base_tick, wire_frames[i].describe()));
   rtx_check_go_backs(other, mark, events_from, 0, stop_cycle, RTX_GO_BACK_TICKS * tick_period, "session 1", 1,
                      backs[1], owed[1], early[1]);
   rtx_check_go_backs(closing, mark, events_from, 1, stop_cycle, RTX_GO_BACK_TICKS * tick_period, "session 0", 1,
