@@ -135,18 +135,8 @@ endfunction
 // Close the peer's side of a session whose FIN is outstanding and let it run through TIME_WAIT, then
 // hand it back to the environment
 task automatic fin_finish(toe_session f, int events_from);
-  yl_frame   ack;
   yl_rx_item item;
-  ack  = env.peer_frame(f, TCP_FIN | TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
-  item = env.send_frame(ack, f.index);
-  rtx_wait_fcs(item);
-  f.snd_una       = f.commit_tail + 1;
-  f.peer_snd_nxt += 1;
-  f.rcv_nxt      += 1;
-  f.ack_valid     = 1;
-  f.last_ack      = f.rcv_nxt;
-  f.expect_event(EVT_PEER_CLOSED, 0, item.fcs_cycle);
-  env.enter_time_wait(f, item.fcs_cycle);
+  send_peer_close(f, item);
   env.wait_quiet();
   f.rtx_allowance += count_events(f.index, EVT_RETRANSMIT, events_from);
   env.own_checks[f.index] = 0;

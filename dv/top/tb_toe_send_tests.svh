@@ -583,6 +583,21 @@ task automatic send_close_fin(toe_session s, int from, int unsigned limit, outpu
   send_fin_left(s);
 endtask
 
+// Send the peer's FIN with the ACK of a session's FIN, and move the model into TIME_WAIT
+task automatic send_peer_close(toe_session f, output yl_rx_item item);
+  yl_frame ack;
+  ack  = env.peer_frame(f, TCP_FIN | TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
+  item = env.send_frame(ack, f.index);
+  rtx_wait_fcs(item);
+  f.snd_una       = f.commit_tail + 1;
+  f.peer_snd_nxt += 1;
+  f.rcv_nxt      += 1;
+  f.ack_valid     = 1;
+  f.last_ack      = f.rcv_nxt;
+  f.expect_event(EVT_PEER_CLOSED, 0, item.fcs_cycle);
+  env.enter_time_wait(f, item.fcs_cycle);
+endtask
+
 // Move the model of a closed session past its first FIN
 function void send_fin_left(toe_session s);
   s.fin_sent = 1;
@@ -971,15 +986,7 @@ task automatic send_pick_trial(toe_session f, toe_session busy[$], int offset, o
 
   // Close the peer's side, which the session answers once
   mark = wire_frames.size();
-  ack  = env.peer_frame(f, TCP_FIN | TCP_ACK, f.peer_snd_nxt, f.commit_tail + 1);
-  item = env.send_frame(ack, f.index);
-  rtx_wait_fcs(item);
-  f.peer_snd_nxt += 1;
-  f.rcv_nxt      += 1;
-  f.ack_valid     = 1;
-  f.last_ack      = f.rcv_nxt;
-  f.expect_event(EVT_PEER_CLOSED, 0, item.fcs_cycle);
-  env.enter_time_wait(f, item.fcs_cycle);
+  send_peer_close(f, item);
   env.wait_quiet();
   triggers.push_back(item.fcs_cycle);
   names.push_back("the peer's FIN");
