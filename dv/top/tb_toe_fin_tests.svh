@@ -610,11 +610,12 @@ task automatic no_probe_with_data_outstanding();
   open_all(picked);
   env.wait_quiet();
   rtx_timers(2, 2, 10);
-  env.write_template(spec_template(0, 200, 1));
+  env.write_template(spec_template(0, FIN_PROBE_TEMPLATE, 1));
 
   // Refused ARM, so that the session probes with nothing waiting
-  phase($sformatf("session %0d: window of 128 bytes, ARM of a 200-byte template", s.index));
-  s.peer_window = 128;
+  phase($sformatf("session %0d: window of %0d bytes, ARM of a %0d-byte template", s.index, FIN_PROBE_WINDOW,
+                  FIN_PROBE_TEMPLATE));
+  s.peer_window = FIN_PROBE_WINDOW;
   env.peer_send_ack(s);
   env.wait_cycles(100);
   spec_arm(s, 0, arm);
