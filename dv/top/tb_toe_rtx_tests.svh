@@ -2496,7 +2496,8 @@ endfunction
 // One trial with two silent sessions. Session a commits 4 to 6 packets and session b 1 to 4, interleaved
 // with random gaps from a random tick phase on. Session a closes some cycles after its last packet, and
 // session b does in a third of the trials. Both are left to expire, and their go-backs are checked.
-// Returns whether either session expired while the other's first go-back ran.
+// Returns the go-backs that owed a FIN, those that resent it early, and whether either session expired
+// while the other's first go-back ran.
 task automatic rtx_fin_trial(int trial, output int owed, output int early, output bit overlap);
   int unsigned picked[$];
   toe_session  a;
