@@ -625,7 +625,7 @@ the top, so that Verilator checks it in every test.
        ``rtx_withdrawn`` two cycles after its drop, and only a covered one
      - ``abc pdr``
      - unbounded
-     - 132 s
+     - 83 s
    * - ``tx_sched_wait``
      - ``yl_tx_sched``: the waiting bound of each ordinary class and of the
        data and control request of each session
@@ -642,16 +642,16 @@ the top, so that Verilator checks it in every test.
        commit
      - k-induction, smtbmc yices
      - unbounded
-     - 27 s
+     - 24 s
    * - ``tcp_ack``
      - ``yl_tcp_state``: invariant 4, an ACK beyond ``snd_nxt`` is never
        accepted
      - k-induction, smtbmc bitwuzla
      - unbounded
-     - 23 s
+     - 28 s
 
 The times are the wall-clock times of the proofs in one ``.ci/run`` on two
-cores, where ``make formal`` took 155 s in all.
+cores, where ``make formal`` took 107 s in all.
 
 Scheduler
 ~~~~~~~~~

@@ -165,11 +165,11 @@ and the whole top is not laid out (see known issues).
 | order packets taken, one session back to back and sessions alternating | one beat a cycle | 1.000 at the ingress alone and at the top (495 beats in 495 cycles, 1682 in 1682) | `make test` (`unit/host/ingress_rate`, `top/order_throughput_*`) |
 | order packets taken while the session's bank is read for transmit | one beat a cycle | 1.000 | `make test` (`unit/rtx/read_load`) |
 | receive latency, last FCS byte to the parser | at most 3 cycles | 3 cycles | `make test` (`unit/mac`) |
-| unit and top-level tests | all pass | 213 passed, 0 failed, none listed as a known failure | `make test` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.2% of lines and 99.2% of branches over 213 tests, 21 of 21 cover points hit | `make coverage` |
-| invariants 1 and 4 and bounded scheduler blocking at two sessions | proved | invariants 1 and 4 unbounded by k-induction; scheduler ownership and reservation unbounded by abc pdr; every class bound and the per-session bounds, counted over consecutive eligible decisions, unbounded by k-induction at two and at three sessions, with the pure-ACK release free; 5 proofs, 132 s for the longest (`tx_sched`) in a `.ci/run` on two cores | `make formal` |
+| unit and top-level tests | all pass | 228 passed, 0 failed, none listed as a known failure | `make test` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point | 99.2% of lines and 99.2% of branches over 228 tests, 21 of 21 cover points hit | `make coverage` |
+| invariants 1 and 4 and bounded scheduler blocking at two sessions | proved | invariants 1 and 4 unbounded by k-induction; scheduler ownership and reservation unbounded by abc pdr; every class bound and the per-session bounds, counted over consecutive eligible decisions, unbounded by k-induction at two and at three sessions, with the pure-ACK release free; 5 proofs, 83 s for the longest (`tx_sched`) in a `.ci/run` on two cores | `make formal` |
 | one-line RTL faults caught | every enabled row killed, proved equivalent or waived with a reason; every RTL file with logic has two enabled rows, one in control where it has a control line | all 82 rows run: 71 killed, 9 proved equivalent by eqy (18, 30, 42, 44, 55, 57, 58, 67, 71), 2 waived (16, 22), no listed survivor; every RTL file with logic has two enabled rows, and one in control where it has a control line | `make mutants` |
-| `.ci/run` from a clean clone with an empty HOME on two cores | under 60 minutes, aiming at half an hour | 44 minutes (43 min 34 s) on commit 1483dbc, passing: tests 10 min, formal 3 min, mutants 30 min, with the other cores of the machine idle | `.ci/run` under `taskset -c 0,1` |
+| `.ci/run` from a clean clone with an empty HOME on two cores | under 60 minutes, aiming at half an hour | 48 minutes (48 min 29 s) on commit d9ef821, passing: tests 13 min, formal 2 min, mutants 33 min, with the other cores of the machine idle | `.ci/run` under `taskset -c 0,1` |
 | clock, 425 MHz (2.353 ns), whole design before placement | no negative slack | setup +459.5 ps (WC, `strat_value_i` into `fix_q` of `yl_spec_late`), +1195.2 ps (BC); hold -18.9 ps on 81 endpoints (WC) and -10.0 ps on 209 (BC), input-to-flop paths before hold repair | `make synth` |
 | size at 32 sessions | | 453,934 cells, 53,770 flip-flops (34,378 with reset), 45 memory macros, 110,521 µm² | `make synth` |
 | units at 32 sessions, setup after global placement | no negative slack at WC | `yl_mac_tx` +918.2 ps, `yl_mac_rx` +1121.0 ps, `yl_rx_parse` +261.4 ps, `yl_tx_sched` +239.4 ps, `yl_rtx_records` +605.8 ps, `yl_rtx_timers` +179.7 ps, `yl_spec_late` +140.8 ps, `yl_tcp_state` +145.0 ps, `yl_spec_build` +769.8 ps, `yl_spec_tpl` +920.5 ps, `yl_spec_arm` +210.3 ps, `yl_host_ingress` +362.5 ps, `yl_host_egress` +1154.5 ps, `yl_host_events` +603.7 ps, `yl_spec_hdr` +913.7 ps, `yl_host_regs` +436.3 ps; `yl_rtx_banks` -1262.1 ps (see known issues) | `make unit_place` |
@@ -255,8 +255,8 @@ Each line is a failing case, a missed target or a feature not yet built.
   exactly. Kills two or more cycles either side are placed exactly.
 - The ACK target is read from the scheduler's request register inside the
   block, because no port shows the window the scheduler uses.
-- `.ci/run` takes 44 minutes on two cores, inside the 60-minute limit but
-  not the half hour aimed at. `make mutants` takes 30 of them, because each
+- `.ci/run` takes 48 minutes on two cores, inside the 60-minute limit but
+  not the half hour aimed at. `make mutants` takes 33 of them, because each
   of the 82 rows builds its testbench in its own copy. One build per
   testbench with the fault chosen at run time would shorten it.
 - The pipeline Murphi model covers one session and leaves out the peer's
@@ -330,6 +330,7 @@ Each line is a failing case, a missed target or a feature not yet built.
   data whose request fell, and the check of a pick's request at the decision
   are checked in simulation only (review finding C-51).
 - The run time of the `tx_sched` proof depends on the netlist's shape more
-  than its size. It took 37 to 132 s in the runs of this tree against its
-  600 s limit, and rewriting the scheduler's covered-resend compare with the
+  than its size. It took 83 s in the `.ci/run` of this tree and 37 to
+  132 s in earlier runs of the same scheduler RTL, against its 600 s
+  limit, and rewriting the scheduler's covered-resend compare with the
   package's `seq_le`, which is the same logic, made it time out.
